@@ -10,60 +10,60 @@ module ddr_cmd_monitor #(
     parameter TS_W       = 16,
     parameter CNT_W      = 16
 ) (
-    input  wire                             clk,
-    input  wire                             rst_n,
+    input  wire                            clk,
+    input  wire                            rst_n,
     // Observed controller pins (command, address, data-phase strobes).
-    input  wire                             s_ddr_reset_n,
-    input  wire                             s_ddr_cs_n,
-    input  wire                             s_ddr_ras_n,
-    input  wire                             s_ddr_cas_n,
-    input  wire                             s_ddr_we_n,
-    input  wire [        $clog2(BANKS)-1:0] s_ddr_ba,
-    input  wire [                ROW_W-1:0] s_ddr_addr,
-    input  wire                             s_ddr_wrdata_en,
-    input  wire                             s_ddr_rddata_valid,
+    input  wire                            s_ddr_reset_n,
+    input  wire                            s_ddr_cs_n,
+    input  wire                            s_ddr_ras_n,
+    input  wire                            s_ddr_cas_n,
+    input  wire                            s_ddr_we_n,
+    input  wire [       $clog2(BANKS)-1:0] s_ddr_ba,
+    input  wire [               ROW_W-1:0] s_ddr_addr,
+    input  wire                            s_ddr_wrdata_en,
+    input  wire                            s_ddr_rddata_valid,
     // Quasi-static configuration, possibly from another clock domain.
-    input  wire                             cfg_valid,
-    input  wire [                      2:0] cfg_burst_len,
-    input  wire [                      3:0] cfg_read_lat,
-    input  wire [                      3:0] cfg_write_lat,
-    input  wire                             clear_sticky,
+    input  wire                            cfg_valid,
+    input  wire [                     2:0] cfg_burst_len,
+    input  wire [                     3:0] cfg_read_lat,
+    input  wire [                     3:0] cfg_write_lat,
+    input  wire                            clear_sticky,
     // Transaction report, valid/ready.
-    output wire                             m_txn_valid,
-    input  wire                             m_txn_ready,
-    output wire                             m_txn_outcome,
-    output wire [                      3:0] m_txn_reason,
-    output wire                             m_txn_dir,
-    output wire [        $clog2(BANKS)-1:0] m_txn_bank,
-    output wire [                ROW_W-1:0] m_txn_row,
-    output wire [                      1:0] m_txn_row_flag,
-    output wire [                COL_W-1:0] m_txn_col,
-    output wire [                      2:0] m_txn_burst_len,
-    output wire [                      1:0] m_txn_burst_flag,
-    output wire [                 TS_W-1:0] m_txn_issue_ts,
-    output wire [                 TS_W-1:0] m_txn_end_ts,
+    output wire                            m_txn_valid,
+    input  wire                            m_txn_ready,
+    output wire                            m_txn_outcome,
+    output wire [                     3:0] m_txn_reason,
+    output wire                            m_txn_dir,
+    output wire [       $clog2(BANKS)-1:0] m_txn_bank,
+    output wire [               ROW_W-1:0] m_txn_row,
+    output wire [                     1:0] m_txn_row_flag,
+    output wire [               COL_W-1:0] m_txn_col,
+    output wire [                     2:0] m_txn_burst_len,
+    output wire [                     1:0] m_txn_burst_flag,
+    output wire [                TS_W-1:0] m_txn_issue_ts,
+    output wire [                TS_W-1:0] m_txn_end_ts,
     // Status.
-    output wire [                      4:0] err_pulse,
-    output wire [                      4:0] err_sticky,
-    output wire [                CNT_W-1:0] illegal_cmd_count,
-    output wire [                CNT_W-1:0] orphan_data_count,
-    output wire [                CNT_W-1:0] overflow_count,
-    output wire [                CNT_W-1:0] data_incomplete_count,
-    output wire [                CNT_W-1:0] divergence_count,
-    output wire [                CNT_W-1:0] completed_count,
-    output wire [                CNT_W-1:0] abandoned_count,
-    output wire [                CNT_W-1:0] unjudged_strobe_count,
-    output wire                             first_err_valid,
-    output wire [                      2:0] first_err_class,
-    output wire [        $clog2(BANKS)-1:0] first_err_bank,
-    output wire [                 TS_W-1:0] first_err_ts,
-    output wire                             consistency_err,
-    output wire [        $clog2(BANKS)-1:0] consistency_bank,
-    output wire [                      2:0] mode_burst_len,
-    output wire [                      3:0] mode_read_lat,
-    output wire [                      3:0] mode_write_lat,
-    output wire [                      1:0] mode_res,
-    output wire                             cfg_change_pending,
+    output wire [                     4:0] err_pulse,
+    output wire [                     4:0] err_sticky,
+    output wire [               CNT_W-1:0] illegal_cmd_count,
+    output wire [               CNT_W-1:0] orphan_data_count,
+    output wire [               CNT_W-1:0] overflow_count,
+    output wire [               CNT_W-1:0] data_incomplete_count,
+    output wire [               CNT_W-1:0] divergence_count,
+    output wire [               CNT_W-1:0] completed_count,
+    output wire [               CNT_W-1:0] abandoned_count,
+    output wire [               CNT_W-1:0] unjudged_strobe_count,
+    output wire                            first_err_valid,
+    output wire [                     2:0] first_err_class,
+    output wire [       $clog2(BANKS)-1:0] first_err_bank,
+    output wire [                TS_W-1:0] first_err_ts,
+    output wire                            consistency_err,
+    output wire [       $clog2(BANKS)-1:0] consistency_bank,
+    output wire [                     2:0] mode_burst_len,
+    output wire [                     3:0] mode_read_lat,
+    output wire [                     3:0] mode_write_lat,
+    output wire [                     1:0] mode_res,
+    output wire                            cfg_change_pending,
     output wire [$clog2(PEND_DEPTH+1)-1:0] occupancy
 );
 
@@ -73,70 +73,70 @@ module ddr_cmd_monitor #(
   localparam OCC_W = $clog2(PEND_DEPTH + 1);
 
   // Decoded command and registered strobes (S0 outputs, S1 inputs).
-  wire                           dev_reset;
-  wire [              CMD_W-1:0] cmd_kind;
-  wire [               BA_W-1:0] cmd_bank;
-  wire [              ROW_W-1:0] cmd_row;
-  wire [              COL_W-1:0] cmd_col;
-  wire                           cmd_mr0;
-  wire [               BL_W-1:0] cmd_mode_bl;
-  wire [              LAT_W-1:0] cmd_mode_rl;
-  wire [              LAT_W-1:0] cmd_mode_wl;
-  wire                           cmd_mode_reserved;
-  wire                           wr_strobe;
-  wire                           rd_strobe;
+  wire                             dev_reset;
+  wire [                CMD_W-1:0] cmd_kind;
+  wire [                 BA_W-1:0] cmd_bank;
+  wire [                ROW_W-1:0] cmd_row;
+  wire [                COL_W-1:0] cmd_col;
+  wire                             cmd_mr0;
+  wire [                 BL_W-1:0] cmd_mode_bl;
+  wire [                LAT_W-1:0] cmd_mode_rl;
+  wire [                LAT_W-1:0] cmd_mode_wl;
+  wire                             cmd_mode_reserved;
+  wire                             wr_strobe;
+  wire                             rd_strobe;
 
   // Bank tracker.
-  wire [         BANKS*BS_W-1:0] bank_state_flat;
-  wire [        BANKS*ROW_W-1:0] bank_row_flat;
-  wire [               BS_W-1:0] cmd_bank_state;
-  wire [              ROW_W-1:0] cmd_bank_row;
-  wire [              BANKS-1:0] abandon_banks;
-  wire [           REASON_W-1:0] abandon_reason;
-  wire                           illegal_evt;
-  wire                           mr0_write_legal;
-  wire                           mode_write_illegal;
+  wire [           BANKS*BS_W-1:0] bank_state_flat;
+  wire [          BANKS*ROW_W-1:0] bank_row_flat;
+  wire [                 BS_W-1:0] cmd_bank_state;
+  wire [                ROW_W-1:0] cmd_bank_row;
+  wire [                BANKS-1:0] abandon_banks;
+  wire [             REASON_W-1:0] abandon_reason;
+  wire                             illegal_evt;
+  wire                             mr0_write_legal;
+  wire                             mode_write_illegal;
 
   // Pending queue.
-  wire [  PEND_DEPTH*LIFE_W-1:0] slot_life_flat;
-  wire [PEND_DEPTH*REASON_W-1:0] slot_reason_flat;
-  wire [         PEND_DEPTH-1:0] slot_dir;
-  wire [    PEND_DEPTH*BA_W-1:0] slot_bank_flat;
-  wire [   PEND_DEPTH*ROW_W-1:0] slot_row_flat;
-  wire [   PEND_DEPTH*RES_W-1:0] slot_row_res_flat;
-  wire [   PEND_DEPTH*COL_W-1:0] slot_col_flat;
-  wire [    PEND_DEPTH*BL_W-1:0] slot_bl_flat;
-  wire [   PEND_DEPTH*RES_W-1:0] slot_burst_res_flat;
-  wire [    PEND_DEPTH*TS_W-1:0] slot_issue_ts_flat;
-  wire [    PEND_DEPTH*TS_W-1:0] slot_end_ts_flat;
+  wire [    PEND_DEPTH*LIFE_W-1:0] slot_life_flat;
+  wire [  PEND_DEPTH*REASON_W-1:0] slot_reason_flat;
+  wire [           PEND_DEPTH-1:0] slot_dir;
+  wire [      PEND_DEPTH*BA_W-1:0] slot_bank_flat;
+  wire [     PEND_DEPTH*ROW_W-1:0] slot_row_flat;
+  wire [     PEND_DEPTH*RES_W-1:0] slot_row_res_flat;
+  wire [     PEND_DEPTH*COL_W-1:0] slot_col_flat;
+  wire [      PEND_DEPTH*BL_W-1:0] slot_bl_flat;
+  wire [     PEND_DEPTH*RES_W-1:0] slot_burst_res_flat;
+  wire [      PEND_DEPTH*TS_W-1:0] slot_issue_ts_flat;
+  wire [      PEND_DEPTH*TS_W-1:0] slot_end_ts_flat;
   wire [PEND_DEPTH*PEND_DEPTH-1:0] slot_older_flat;
-  wire [         PEND_DEPTH-1:0] slot_live;
-  wire [         PEND_DEPTH-1:0] alloc_live;
-  wire [              LAT_W-1:0] col_lat;
-  wire [             DCYC_W-1:0] col_cycles;
-  wire                           any_live_after_strobes;
-  wire                           any_live_next;
-  wire                           overflow_evt;
-  wire                           conflict_evt;
-  wire                           incomplete_evt;
-  wire [               BA_W-1:0] incomplete_bank;
+  wire [           PEND_DEPTH-1:0] slot_live;
+  wire [           PEND_DEPTH-1:0] alloc_live;
+  wire [                LAT_W-1:0] col_lat;
+  wire [               DCYC_W-1:0] col_cycles;
+  wire                             any_live_after_strobes;
+  wire                             any_live_next;
+  wire                             overflow_evt;
+  wire                             conflict_evt;
+  wire                             incomplete_evt;
+  wire [                 BA_W-1:0] incomplete_bank;
 
   // Data framer.
-  wire [         PEND_DEPTH-1:0] slot_complete;
-  wire [         PEND_DEPTH-1:0] slot_incomplete;
-  wire                           col_overlap;
-  wire                           orphan_evt;
-  wire                           unjudged_evt;
+  wire [           PEND_DEPTH-1:0] slot_complete;
+  wire [           PEND_DEPTH-1:0] slot_incomplete;
+  wire                             col_overlap;
+  wire                             orphan_evt;
+  wire                             unjudged_evt;
 
   // Report.
-  wire [         PEND_DEPTH-1:0] slot_release;
-  wire                           rpt_load;
-  wire                           rpt_abandoned;
+  wire [           PEND_DEPTH-1:0] slot_release;
+  wire                             rpt_load;
+  wire                             rpt_abandoned;
 
   // Consistency and status.
-  wire                           divergence_evt;
-  wire [               BA_W-1:0] divergence_bank;
-  wire [               TS_W-1:0] ts_now;
+  wire                             divergence_evt;
+  wire [                 BA_W-1:0] divergence_bank;
+  wire [                 TS_W-1:0] ts_now;
 
   dcm_cmd_decode #(
       .BA_W (BA_W),
