@@ -2,6 +2,9 @@
 // reason codes, error classes and fixed field widths. Included inside the body
 // of every unit, so each module gets its own copy of these localparams.
 
+// Each unit uses a few of these constants; the rest are unused there by design.
+/* verilator lint_off UNUSEDPARAM */
+
 // Command kinds produced by the decoder (see the specification's truth table).
 localparam CMD_W = 4;
 localparam CMD_DESELECT = 4'd0;
@@ -90,3 +93,4 @@ localparam ERR_ORPHAN_DATA = 1;
 localparam ERR_OVERFLOW = 2;
 localparam ERR_DATA_INCOMPLETE = 3;
 localparam ERR_DIVERGENCE = 4;
+/* verilator lint_on UNUSEDPARAM */
