@@ -24,4 +24,167 @@ module dcm_mode_state (
 
   `include "dcm_defs.vh"
 
+  // Configuration word {valid, burst code, read latency, write latency}.
+  localparam CFG_W = 1 + BL_W + LAT_W + LAT_W;
+  localparam CFG_WL_LSB = 0;
+  localparam CFG_RL_LSB = CFG_WL_LSB + LAT_W;
+  localparam CFG_BL_LSB = CFG_RL_LSB + LAT_W;
+  localparam CFG_VALID_BIT = CFG_BL_LSB + BL_W;
+
+  wire [CFG_W-1:0] cfg_async;
+  wire [CFG_W-1:0] cfg_sync;
+  wire [ BL_W-1:0] sync_bl;
+  wire [LAT_W-1:0] sync_rl;
+  wire [LAT_W-1:0] sync_wl;
+  wire             sync_legal;
+  wire [CFG_W-1:0] cfg_word;
+  wire [CFG_W-1:0] cfg_accepted_next;
+  wire             cfg_request;
+  wire             accepted_valid;
+
+  // Mode that the accepted word gives: CONFIG if valid, else UNKNOWN.
+  wire [RES_W-1:0] cfg_mode_res;
+  wire [ BL_W-1:0] cfg_mode_bl;
+  wire [LAT_W-1:0] cfg_mode_rl;
+  wire [LAT_W-1:0] cfg_mode_wl;
+
+  // Stability filter; not reset, like the synchronizer in front of it.
+  reg  [CFG_W-1:0] cfg_prev_reg;
+  reg  [CFG_W-1:0] cfg_accepted_reg;
+
+  // Control state.
+  reg  [CFG_W-1:0] cfg_applied_reg;
+  reg  [CFG_W-1:0] cfg_applied_next;
+  reg  [RES_W-1:0] mode_res_reg;
+  reg  [RES_W-1:0] mode_res_next;
+  reg  [ BL_W-1:0] mode_bl_reg;
+  reg  [ BL_W-1:0] mode_bl_next;
+  reg  [LAT_W-1:0] mode_rl_reg;
+  reg  [LAT_W-1:0] mode_rl_next;
+  reg  [LAT_W-1:0] mode_wl_reg;
+  reg  [LAT_W-1:0] mode_wl_next;
+  reg              cfg_pending_reg;
+  wire             cfg_pending_next;
+  wire             cfg_pending_rst;
+
+  assign cfg_async = {cfg_valid, cfg_burst_len, cfg_read_lat, cfg_write_lat};
+
+  // Each bit crosses through the project's synchronizer wrapper.
+  dcm_sync_2ff #(
+      .WIDTH(CFG_W)
+  ) u_cfg_sync (
+      .clk     (clk),
+      .async_in(cfg_async),
+      .sync_out(cfg_sync)
+  );
+
+  // Normalise: a word with a reserved field counts as cfg_valid low, and every
+  // invalid word is all zeros, so that two invalid words never differ.
+  assign sync_bl = cfg_sync[CFG_BL_LSB+:BL_W];
+  assign sync_rl = cfg_sync[CFG_RL_LSB+:LAT_W];
+  assign sync_wl = cfg_sync[CFG_WL_LSB+:LAT_W];
+  assign sync_legal = cfg_sync[CFG_VALID_BIT]
+                      && (sync_bl >= BL_MIN)
+                      && (sync_bl <= BL_MAX)
+                      && (sync_rl >= RL_MIN)
+                      && (sync_wl >= WL_MIN);
+  assign cfg_word = sync_legal ? cfg_sync : {CFG_W{1'b0}};
+
+  // A word is accepted only after two identical synchronized samples, so a
+  // multi-bit change caught mid-skew is never taken.
+  assign cfg_accepted_next = (cfg_word == cfg_prev_reg) ? cfg_word : cfg_accepted_reg;
+
+  // These flops are not reset: they are a pipeline that refills itself from the
+  // pins, and the monitor reset is held long enough for it to do so.
+  always @(posedge clk) begin
+    cfg_prev_reg     <= cfg_word;
+    cfg_accepted_reg <= cfg_accepted_next;
+  end
+
+  // The request is judged on the registered words, so a word accepted at this
+  // edge is acted on from the next cycle.
+  assign cfg_request = (cfg_accepted_reg != cfg_applied_reg);
+  assign accepted_valid = cfg_accepted_reg[CFG_VALID_BIT];
+  assign cfg_mode_res = accepted_valid ? RES_CONFIG : RES_UNKNOWN;
+  assign cfg_mode_bl = accepted_valid ? cfg_accepted_reg[CFG_BL_LSB+:BL_W] : BL_NONE;
+  assign cfg_mode_rl = accepted_valid ? cfg_accepted_reg[CFG_RL_LSB+:LAT_W] : {LAT_W{1'b0}};
+  assign cfg_mode_wl = accepted_valid ? cfg_accepted_reg[CFG_WL_LSB+:LAT_W] : {LAT_W{1'b0}};
+
+  // First rule that applies: device reset, a legal register-0 write, then an
+  // illegal mode write followed by a pending request once nothing is live.
+  always @* begin
+    cfg_applied_next = cfg_applied_reg;
+    mode_res_next    = mode_res_reg;
+    mode_bl_next     = mode_bl_reg;
+    mode_rl_next     = mode_rl_reg;
+    mode_wl_next     = mode_wl_reg;
+    if (dev_reset) begin
+      cfg_applied_next = cfg_accepted_reg;
+      mode_res_next    = cfg_mode_res;
+      mode_bl_next     = cfg_mode_bl;
+      mode_rl_next     = cfg_mode_rl;
+      mode_wl_next     = cfg_mode_wl;
+    end else if (mr0_write_legal) begin
+      // The latest observed event wins: a pending pin change is discarded.
+      cfg_applied_next = cfg_accepted_reg;
+      mode_res_next    = RES_KNOWN;
+      mode_bl_next     = cmd_mode_bl;
+      mode_rl_next     = cmd_mode_rl;
+      mode_wl_next     = cmd_mode_wl;
+    end else begin
+      if (mode_write_illegal) begin
+        mode_res_next = RES_UNKNOWN;
+        mode_bl_next  = BL_NONE;
+        mode_rl_next  = {LAT_W{1'b0}};
+        mode_wl_next  = {LAT_W{1'b0}};
+      end
+      // Applied only when no slot stays live, so no transaction in flight is
+      // framed with one mode and completed under another.
+      if (cfg_request && !any_live_next) begin
+        cfg_applied_next = cfg_accepted_reg;
+        if (accepted_valid) begin
+          mode_res_next = RES_CONFIG;
+          mode_bl_next  = cfg_mode_bl;
+          mode_rl_next  = cfg_mode_rl;
+          mode_wl_next  = cfg_mode_wl;
+        end else if (!mode_write_illegal && (mode_res_reg == RES_CONFIG)) begin
+          // Withdrawn pins revoke only what they gave; a KNOWN mode stays.
+          mode_res_next = RES_UNKNOWN;
+          mode_bl_next  = BL_NONE;
+          mode_rl_next  = {LAT_W{1'b0}};
+          mode_wl_next  = {LAT_W{1'b0}};
+        end
+      end
+    end
+  end
+
+  assign cfg_pending_next = (cfg_accepted_next != cfg_applied_next);
+  // During monitor reset applied follows accepted, so only a word accepted at
+  // this very edge can leave a request pending.
+  assign cfg_pending_rst  = (cfg_accepted_next != cfg_accepted_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_applied_reg <= cfg_accepted_reg;
+      mode_res_reg    <= cfg_mode_res;
+      mode_bl_reg     <= cfg_mode_bl;
+      mode_rl_reg     <= cfg_mode_rl;
+      mode_wl_reg     <= cfg_mode_wl;
+      cfg_pending_reg <= cfg_pending_rst;
+    end else begin
+      cfg_applied_reg <= cfg_applied_next;
+      mode_res_reg    <= mode_res_next;
+      mode_bl_reg     <= mode_bl_next;
+      mode_rl_reg     <= mode_rl_next;
+      mode_wl_reg     <= mode_wl_next;
+      cfg_pending_reg <= cfg_pending_next;
+    end
+  end
+
+  assign mode_res = mode_res_reg;
+  assign mode_bl = mode_bl_reg;
+  assign mode_rl = mode_rl_reg;
+  assign mode_wl = mode_wl_reg;
+  assign cfg_change_pending = cfg_pending_reg;
+
 endmodule

@@ -8,4 +8,16 @@ module dcm_sync_2ff #(
     output wire [WIDTH-1:0] sync_out
 );
 
+  // No reset: the pair is a pipeline that refills itself within two edges, and
+  // a reset on the first stage would add a path into a possibly metastable flop.
+  reg [WIDTH-1:0] sync_meta_reg;
+  reg [WIDTH-1:0] sync_out_reg;
+
+  always @(posedge clk) begin
+    sync_meta_reg <= async_in;
+    sync_out_reg  <= sync_meta_reg;
+  end
+
+  assign sync_out = sync_out_reg;
+
 endmodule
