@@ -1,0 +1,697 @@
+// Unit bench for dcm_report: a small queue model drives the slot inputs as a
+// consistent queue would; the output register, the selection, the slot
+// release and the report events are checked every cycle against a model.
+module tb_dcm_report #(
+    parameter int PEND_DEPTH = 8,
+    parameter int BANKS      = 16,
+    parameter int ROW_W      = 16,
+    parameter int COL_W      = 10,
+    parameter int TS_W       = 16
+);
+  localparam int BA_W = $clog2(BANKS);
+  localparam int RANDOM_CYCLES = 30000;
+  localparam int WATCHDOG_CYCLES = 60000;
+  localparam int MAX_REPORTED_ERRORS = 30;
+
+  // Encodings, typed in from the specification's tables.
+  localparam int R_UNKNOWN = 0;
+  localparam int R_KNOWN = 1;
+  localparam int R_CONFIG = 2;
+  localparam int L_FREE = 0;
+  localparam int L_LIVE = 1;
+  localparam int L_DONE = 2;
+  localparam int L_ABANDONED = 3;
+  localparam int RSN_NONE = 0;
+  localparam int RSN_PRECHARGE = 1;
+  localparam int RSN_PRECHARGE_ALL = 2;
+  localparam int RSN_DEVICE_RESET = 3;
+  localparam int RSN_ILLEGAL_CMD = 4;
+  localparam int RSN_CLOSED_BANK = 5;
+  localparam int RSN_DATA_CONFLICT = 6;
+  localparam int RSN_DATA_INCOMPLETE = 7;
+  localparam int RSN_UNFRAMED = 8;
+
+  // ---------------------------------------------------------------- DUT ports
+  logic                             clk;
+  logic                             rst_n;
+  logic [                 TS_W-1:0] ts_now;
+  logic [         PEND_DEPTH*2-1:0] slot_life_flat;
+  logic [         PEND_DEPTH*4-1:0] slot_reason_flat;
+  logic [           PEND_DEPTH-1:0] slot_dir;
+  logic [      PEND_DEPTH*BA_W-1:0] slot_bank_flat;
+  logic [     PEND_DEPTH*ROW_W-1:0] slot_row_flat;
+  logic [         PEND_DEPTH*2-1:0] slot_row_res_flat;
+  logic [     PEND_DEPTH*COL_W-1:0] slot_col_flat;
+  logic [         PEND_DEPTH*3-1:0] slot_bl_flat;
+  logic [         PEND_DEPTH*2-1:0] slot_burst_res_flat;
+  logic [      PEND_DEPTH*TS_W-1:0] slot_issue_ts_flat;
+  logic [      PEND_DEPTH*TS_W-1:0] slot_end_ts_flat;
+  logic [PEND_DEPTH*PEND_DEPTH-1:0] slot_older_flat;
+  logic [           PEND_DEPTH-1:0] slot_complete;
+  logic                             m_txn_valid;
+  logic                             m_txn_ready;
+  logic                             m_txn_outcome;
+  logic [                      3:0] m_txn_reason;
+  logic                             m_txn_dir;
+  logic [                 BA_W-1:0] m_txn_bank;
+  logic [                ROW_W-1:0] m_txn_row;
+  logic [                      1:0] m_txn_row_flag;
+  logic [                COL_W-1:0] m_txn_col;
+  logic [                      2:0] m_txn_burst_len;
+  logic [                      1:0] m_txn_burst_flag;
+  logic [                 TS_W-1:0] m_txn_issue_ts;
+  logic [                 TS_W-1:0] m_txn_end_ts;
+  logic [           PEND_DEPTH-1:0] slot_release;
+  logic                             rpt_load;
+  logic                             rpt_abandoned;
+
+  dcm_report #(
+      .PEND_DEPTH(PEND_DEPTH),
+      .BA_W      (BA_W),
+      .ROW_W     (ROW_W),
+      .COL_W     (COL_W),
+      .TS_W      (TS_W)
+  ) dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ts_now             (ts_now),
+      .slot_life_flat     (slot_life_flat),
+      .slot_reason_flat   (slot_reason_flat),
+      .slot_dir           (slot_dir),
+      .slot_bank_flat     (slot_bank_flat),
+      .slot_row_flat      (slot_row_flat),
+      .slot_row_res_flat  (slot_row_res_flat),
+      .slot_col_flat      (slot_col_flat),
+      .slot_bl_flat       (slot_bl_flat),
+      .slot_burst_res_flat(slot_burst_res_flat),
+      .slot_issue_ts_flat (slot_issue_ts_flat),
+      .slot_end_ts_flat   (slot_end_ts_flat),
+      .slot_older_flat    (slot_older_flat),
+      .slot_complete      (slot_complete),
+      .m_txn_valid        (m_txn_valid),
+      .m_txn_ready        (m_txn_ready),
+      .m_txn_outcome      (m_txn_outcome),
+      .m_txn_reason       (m_txn_reason),
+      .m_txn_dir          (m_txn_dir),
+      .m_txn_bank         (m_txn_bank),
+      .m_txn_row          (m_txn_row),
+      .m_txn_row_flag     (m_txn_row_flag),
+      .m_txn_col          (m_txn_col),
+      .m_txn_burst_len    (m_txn_burst_len),
+      .m_txn_burst_flag   (m_txn_burst_flag),
+      .m_txn_issue_ts     (m_txn_issue_ts),
+      .m_txn_end_ts       (m_txn_end_ts),
+      .slot_release       (slot_release),
+      .rpt_load           (rpt_load),
+      .rpt_abandoned      (rpt_abandoned)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("TEST FAILED: tb_dcm_report watchdog expired after %0d cycles", WATCHDOG_CYCLES);
+    $fatal(1);
+  end
+
+  // ------------------------------------------------------- check bookkeeping
+  int checks;
+  int errors;
+  int cycle_no;
+
+  task automatic expect_eq(input string what, input logic [63:0] got, input logic [63:0] want);
+    checks++;
+    if (got !== want) begin
+      errors++;
+      if (errors <= MAX_REPORTED_ERRORS)
+        $display("ERROR cycle %0d: %s got 0x%0h expected 0x%0h", cycle_no, what, got, want);
+    end
+  endtask
+
+  function automatic bit coin();
+    return $urandom_range(1, 0) == 1;
+  endfunction
+
+  // --------------------------------------------------------- the queue model
+  // Slot state after the last edge, kept as a consistent queue keeps it.
+  int q_life[PEND_DEPTH];
+  int q_reason[PEND_DEPTH];
+  int q_dir[PEND_DEPTH];
+  int q_bank[PEND_DEPTH];
+  longint q_row[PEND_DEPTH];
+  int q_row_res[PEND_DEPTH];
+  int q_col[PEND_DEPTH];
+  int q_bl[PEND_DEPTH];
+  int q_burst_res[PEND_DEPTH];
+  longint q_issue_ts[PEND_DEPTH];
+  longint q_end_ts[PEND_DEPTH];
+  longint q_seq[PEND_DEPTH];
+  longint seq_next;
+  longint ts_model;
+  bit model_valid;
+
+  // --------------------------------------------------- the report register
+  bit r_valid;
+  int r_outcome;
+  int r_reason;
+  int r_dir;
+  int r_bank;
+  longint r_row;
+  int r_row_flag;
+  int r_col;
+  int r_bl;
+  int r_burst_flag;
+  longint r_issue_ts;
+  longint r_end_ts;
+
+  // Combinational results of the last cycle, for directed checks.
+  logic [PEND_DEPTH-1:0] seen_release;
+  logic seen_load;
+  logic seen_abandoned;
+  longint seen_ts;
+
+  typedef struct {
+    bit rst;
+    bit ready;
+    // Allocation to the lowest FREE slot: LIVE, or finished at once.
+    bit alloc;
+    bit alloc_live;
+    int alloc_reason;
+    int alloc_dir;
+    int alloc_bank;
+    longint alloc_row;
+    int alloc_row_res;
+    int alloc_col;
+    int alloc_bl;
+    int alloc_burst_res;
+    // Last beat of one LIVE slot (-1: none).
+    int complete_slot;
+    // LIVE slots abandoned in this cycle, with their reason.
+    logic [PEND_DEPTH-1:0] abandon_mask;
+    int abandon_reason;
+  } stim_t;
+
+  function automatic stim_t idle_stim();
+    stim_t st;
+    st.rst = 1'b0;
+    st.ready = 1'b1;
+    st.alloc = 1'b0;
+    st.alloc_live = 1'b1;
+    st.alloc_reason = RSN_NONE;
+    st.alloc_dir = 0;
+    st.alloc_bank = 0;
+    st.alloc_row = 0;
+    st.alloc_row_res = R_KNOWN;
+    st.alloc_col = 0;
+    st.alloc_bl = 1;
+    st.alloc_burst_res = R_KNOWN;
+    st.complete_slot = -1;
+    st.abandon_mask = '0;
+    st.abandon_reason = RSN_NONE;
+    return st;
+  endfunction
+
+  function automatic int lowest_free();
+    for (int s = 0; s < PEND_DEPTH; s++) if (q_life[s] == L_FREE) return s;
+    return -1;
+  endfunction
+
+  function automatic int count_used();
+    int n = 0;
+    for (int s = 0; s < PEND_DEPTH; s++) if (q_life[s] != L_FREE) n++;
+    return n;
+  endfunction
+
+  function automatic int oldest_finished();
+    int best = -1;
+    for (int s = 0; s < PEND_DEPTH; s++)
+    if (q_life[s] == L_DONE || q_life[s] == L_ABANDONED)
+      if (best < 0 || q_seq[s] < q_seq[best]) best = s;
+    return best;
+  endfunction
+
+  function automatic longint rand64();
+    return {32'($urandom()), 32'($urandom())};
+  endfunction
+
+  // Slot inputs from the queue model. Fields the specification leaves open
+  // (a FREE slot's fields, a LIVE slot's end stamp, the reason of a slot not
+  // ABANDONED, age bits of pairs with a FREE slot) carry random values, so
+  // the report cannot lean on them.
+  task automatic drive_slots(input logic [PEND_DEPTH-1:0] complete_v);
+    for (int s = 0; s < PEND_DEPTH; s++) begin
+      bit used = (q_life[s] != L_FREE);
+      slot_life_flat[s*2+:2] = 2'(q_life[s]);
+      slot_reason_flat[s*4+:4] = (q_life[s] == L_ABANDONED) ? 4'(q_reason[s]) : 4'($urandom());
+      slot_dir[s] = used ? q_dir[s][0] : coin();
+      slot_bank_flat[s*BA_W+:BA_W] = used ? BA_W'(q_bank[s]) : BA_W'($urandom());
+      slot_row_flat[s*ROW_W+:ROW_W] = used ? ROW_W'(q_row[s]) : ROW_W'($urandom());
+      slot_row_res_flat[s*2+:2] = used ? 2'(q_row_res[s]) : 2'($urandom());
+      slot_col_flat[s*COL_W+:COL_W] = used ? COL_W'(q_col[s]) : COL_W'($urandom());
+      slot_bl_flat[s*3+:3] = used ? 3'(q_bl[s]) : 3'($urandom());
+      slot_burst_res_flat[s*2+:2] = used ? 2'(q_burst_res[s]) : 2'($urandom());
+      slot_issue_ts_flat[s*TS_W+:TS_W] = used ? TS_W'(q_issue_ts[s]) : TS_W'(rand64());
+      slot_end_ts_flat[s*TS_W+:TS_W] =
+          (q_life[s] == L_DONE || q_life[s] == L_ABANDONED) ? TS_W'(q_end_ts[s]) : TS_W'(rand64());
+      for (int j = 0; j < PEND_DEPTH; j++)
+      if (j == s) slot_older_flat[s*PEND_DEPTH+j] = 1'b0;
+      else if (used && q_life[j] != L_FREE) slot_older_flat[s*PEND_DEPTH+j] = (q_seq[j] < q_seq[s]);
+      else slot_older_flat[s*PEND_DEPTH+j] = coin();
+    end
+    slot_complete = complete_v;
+  endtask
+
+  task automatic check_registered();
+    expect_eq("m_txn_valid", 64'(m_txn_valid), 64'(r_valid));
+    if (r_valid) begin
+      expect_eq("m_txn_outcome", 64'(m_txn_outcome), 64'(r_outcome));
+      expect_eq("m_txn_reason", 64'(m_txn_reason), 64'(r_reason));
+      expect_eq("m_txn_dir", 64'(m_txn_dir), 64'(r_dir));
+      expect_eq("m_txn_bank", 64'(m_txn_bank), 64'(r_bank));
+      expect_eq("m_txn_row", 64'(m_txn_row), 64'(r_row));
+      expect_eq("m_txn_row_flag", 64'(m_txn_row_flag), 64'(r_row_flag));
+      expect_eq("m_txn_col", 64'(m_txn_col), 64'(r_col));
+      expect_eq("m_txn_burst_len", 64'(m_txn_burst_len), 64'(r_bl));
+      expect_eq("m_txn_burst_flag", 64'(m_txn_burst_flag), 64'(r_burst_flag));
+      expect_eq("m_txn_issue_ts", 64'(m_txn_issue_ts), 64'(r_issue_ts));
+      expect_eq("m_txn_end_ts", 64'(m_txn_end_ts), 64'(r_end_ts));
+    end
+  endtask
+
+  // One S1 cycle, entered 1 time unit after a rising edge; runs only in the
+  // cycle engine below so that the simulator builds its body once.
+  task automatic do_cycle(input stim_t st);
+    logic [PEND_DEPTH-1:0] complete_v;
+    logic [PEND_DEPTH-1:0] release_v;
+    bit can_load;
+    int sel;
+    bit sel_bypass;
+    int target;
+
+    cycle_no++;
+    if (model_valid) check_registered();
+
+    complete_v = '0;
+    if (st.complete_slot >= 0) complete_v[st.complete_slot] = 1'b1;
+    rst_n = !st.rst;
+    ts_now = TS_W'(ts_model);
+    m_txn_ready = st.ready;
+    drive_slots(complete_v);
+
+    // Selection, from the "Report" section: the completing slot first, else
+    // the oldest finished slot, only when the register can load.
+    can_load = !r_valid || st.ready;
+    sel = -1;
+    sel_bypass = 1'b0;
+    if (can_load) begin
+      if (st.complete_slot >= 0) begin
+        sel = st.complete_slot;
+        sel_bypass = 1'b1;
+      end else sel = oldest_finished();
+    end
+    release_v = '0;
+    if (sel >= 0) release_v[sel] = 1'b1;
+
+    #6;
+
+    seen_release = slot_release;
+    seen_load = rpt_load;
+    seen_abandoned = rpt_abandoned;
+    seen_ts = ts_model;
+    if (model_valid && !st.rst) begin
+      expect_eq("slot_release", 64'(slot_release), 64'(release_v));
+      expect_eq("rpt_load", 64'(rpt_load), 64'(sel >= 0));
+      expect_eq("rpt_abandoned", 64'(rpt_abandoned),
+                64'(sel >= 0 && !sel_bypass && q_life[sel] == L_ABANDONED));
+    end
+
+    // The output register.
+    if (st.rst) r_valid = 1'b0;
+    else if (can_load) begin
+      r_valid = (sel >= 0);
+      if (sel >= 0) begin
+        r_outcome = (!sel_bypass && q_life[sel] == L_ABANDONED) ? 1 : 0;
+        r_reason = (r_outcome != 0) ? q_reason[sel] : RSN_NONE;
+        r_dir = q_dir[sel];
+        r_bank = q_bank[sel];
+        r_row = q_row[sel];
+        r_row_flag = q_row_res[sel];
+        r_col = q_col[sel];
+        r_bl = q_bl[sel];
+        r_burst_flag = q_burst_res[sel];
+        r_issue_ts = q_issue_ts[sel];
+        r_end_ts = sel_bypass ? ts_model : q_end_ts[sel];
+      end
+    end
+
+    // The queue: release, complete, abandon, allocate; monitor reset first.
+    if (st.rst) begin
+      for (int s = 0; s < PEND_DEPTH; s++) q_life[s] = L_FREE;
+      ts_model = 0;
+      model_valid = 1'b1;
+    end else begin
+      target = lowest_free();
+      for (int s = 0; s < PEND_DEPTH; s++) begin
+        if (release_v[s]) q_life[s] = L_FREE;
+        else if (complete_v[s]) begin
+          q_life[s]   = L_DONE;
+          q_end_ts[s] = ts_model;
+        end else if (st.abandon_mask[s] && q_life[s] == L_LIVE) begin
+          q_life[s]   = L_ABANDONED;
+          q_reason[s] = st.abandon_reason;
+          q_end_ts[s] = ts_model;
+        end
+      end
+      if (st.alloc && target >= 0) begin
+        q_life[target] = st.alloc_live ? L_LIVE : L_ABANDONED;
+        q_reason[target] = st.alloc_reason;
+        q_dir[target] = st.alloc_dir;
+        q_bank[target] = st.alloc_bank % BANKS;
+        q_row_res[target] = st.alloc_row_res;
+        q_row[target] = (st.alloc_row_res == R_KNOWN) ? (st.alloc_row & ((64'd1 << ROW_W) - 1)) : 0;
+        q_col[target] = st.alloc_col & ((1 << COL_W) - 1);
+        q_burst_res[target] = st.alloc_burst_res;
+        q_bl[target] = (st.alloc_burst_res == R_UNKNOWN) ? 0 : st.alloc_bl;
+        q_issue_ts[target] = ts_model;
+        q_end_ts[target] = ts_model;
+        q_seq[target] = seq_next++;
+      end
+      ts_model = (ts_model + 1) & ((64'd1 << TS_W) - 1);
+    end
+
+    @(posedge clk);
+    #1;
+  endtask
+
+  // The cycle engine: tests hand it one stimulus per cycle and wait for it.
+  stim_t pending_stim;
+  bit stim_valid;
+
+  initial begin
+    stim_valid = 1'b0;
+    forever begin
+      wait (stim_valid);
+      do_cycle(pending_stim);
+      stim_valid = 1'b0;
+    end
+  end
+
+  task automatic step(input stim_t st);
+    pending_stim = st;
+    stim_valid   = 1'b1;
+    wait (!stim_valid);
+  endtask
+
+  // ------------------------------------------------------- directed helpers
+  function automatic stim_t alloc_stim(input bit ready, input bit live, input int reason,
+                                       input int col);
+    stim_t st = idle_stim();
+    st.ready = ready;
+    st.alloc = 1'b1;
+    st.alloc_live = live;
+    st.alloc_reason = live ? RSN_NONE : reason;
+    st.alloc_dir = col % 2;
+    st.alloc_bank = col % BANKS;
+    st.alloc_row = 64'h1000 + 64'(col);
+    st.alloc_row_res = (col % 3 == 0) ? R_UNKNOWN : R_KNOWN;
+    st.alloc_col = col;
+    st.alloc_bl = 1 + col % 4;
+    st.alloc_burst_res = (reason == RSN_UNFRAMED) ? R_UNKNOWN : R_CONFIG;
+    return st;
+  endfunction
+
+  function automatic stim_t complete_stim(input bit ready, input int slot);
+    stim_t st = idle_stim();
+    st.ready = ready;
+    st.complete_slot = slot;
+    return st;
+  endfunction
+
+  function automatic stim_t abandon_stim(input bit ready, input int slot, input int reason);
+    stim_t st = idle_stim();
+    st.ready = ready;
+    st.abandon_mask = PEND_DEPTH'(1) << slot;
+    st.abandon_reason = reason;
+    return st;
+  endfunction
+
+  task automatic monitor_reset(input int cycles);
+    stim_t st = idle_stim();
+    st.rst = 1'b1;
+    for (int i = 0; i < cycles; i++) step(st);
+  endtask
+
+  task automatic drain();
+    for (int i = 0; i < 64 && (count_used() > 0 || r_valid); i++) step(idle_stim());
+    expect_eq("directed drained", 64'(count_used()), 64'd0);
+    expect_eq("directed valid low when nothing is left", 64'(m_txn_valid), 64'd0);
+  endtask
+
+  task automatic expect_report(input int col, input int outcome, input int reason);
+    expect_eq("directed m_txn_valid", 64'(m_txn_valid), 64'd1);
+    expect_eq("directed m_txn_col", 64'(m_txn_col), 64'(col));
+    expect_eq("directed m_txn_outcome", 64'(m_txn_outcome), 64'(outcome));
+    expect_eq("directed m_txn_reason", 64'(m_txn_reason), 64'(reason));
+  endtask
+
+  // ------------------------------------------------------------ directed tests
+  task automatic test_bypass_first();
+    $display("[tb_dcm_report] bypass of the completing slot before older finished slots");
+    // Slot 0 finishes at once and loads into the empty register at once;
+    // with ready low it then holds.
+    step(alloc_stim(1'b0, 1'b0, RSN_CLOSED_BANK, 10));
+    step(alloc_stim(1'b0, 1'b0, RSN_UNFRAMED, 11));
+    expect_eq("directed load into empty register", 64'(seen_load), 64'd1);
+    expect_eq("directed abandoned load", 64'(seen_abandoned), 64'd1);
+    expect_eq("directed release slot 0", 64'(seen_release), 64'b1);
+    expect_report(10, 1, RSN_CLOSED_BANK);
+    // Slot 0 is FREE again and takes col 12; col 13 goes to slot 2. Ages:
+    // slot 1 (col 11), slot 0 (col 12), slot 2 (col 13).
+    step(alloc_stim(1'b0, 1'b1, RSN_NONE, 12));
+    step(alloc_stim(1'b0, 1'b1, RSN_NONE, 13));
+    // Slot 0 completes during the stall: no release, it is kept as DONE, and
+    // the outputs hold.
+    step(complete_stim(1'b0, 0));
+    expect_eq("directed no release while stalled", 64'(seen_release), 64'd0);
+    expect_eq("directed no load while stalled", 64'(seen_load), 64'd0);
+    expect_report(10, 1, RSN_CLOSED_BANK);
+    // Slot 2's last beat with ready high: it goes first, ahead of the older
+    // finished slots 1 and 0, with the end stamp of this cycle.
+    step(complete_stim(1'b1, 2));
+    expect_eq("directed bypass release", 64'(seen_release), 64'b100);
+    expect_eq("directed bypass not abandoned", 64'(seen_abandoned), 64'd0);
+    expect_report(13, 0, RSN_NONE);
+    expect_eq("directed bypass end ts", 64'(m_txn_end_ts), 64'(seen_ts));
+    step(idle_stim());
+    expect_report(11, 1, RSN_UNFRAMED);
+    expect_eq("directed UNFRAMED burst flag", 64'(m_txn_burst_flag), 64'(R_UNKNOWN));
+    expect_eq("directed UNFRAMED burst code", 64'(m_txn_burst_len), 64'd0);
+    step(idle_stim());
+    expect_report(12, 0, RSN_NONE);
+    step(idle_stim());
+    expect_eq("directed valid low when empty", 64'(m_txn_valid), 64'd0);
+    drain();
+  endtask
+
+  task automatic test_age_order();
+    $display("[tb_dcm_report] oldest finished first, by the age matrix");
+    // Slot 0 loads at once and frees, so col 22 reuses it: ages are slot 1
+    // (col 21), slot 0 (col 22), slot 2 (col 23).
+    step(alloc_stim(1'b0, 1'b0, RSN_DATA_CONFLICT, 20));
+    step(alloc_stim(1'b0, 1'b1, RSN_NONE, 21));
+    step(alloc_stim(1'b0, 1'b1, RSN_NONE, 22));
+    step(alloc_stim(1'b0, 1'b1, RSN_NONE, 23));
+    expect_report(20, 1, RSN_DATA_CONFLICT);
+    // Finish them in the order slot 2, slot 0, slot 1 while stalled.
+    step(abandon_stim(1'b0, 2, RSN_PRECHARGE));
+    step(abandon_stim(1'b0, 0, RSN_DEVICE_RESET));
+    step(complete_stim(1'b0, 1));
+    expect_report(20, 1, RSN_DATA_CONFLICT);
+    // Age order, neither index nor finish order: slots 1, 0, 2.
+    step(idle_stim());
+    expect_eq("directed age release slot 1", 64'(seen_release), 64'b010);
+    expect_report(21, 0, RSN_NONE);
+    step(idle_stim());
+    expect_eq("directed age release slot 0", 64'(seen_release), 64'b001);
+    expect_report(22, 1, RSN_DEVICE_RESET);
+    step(idle_stim());
+    expect_eq("directed age release slot 2", 64'(seen_release), 64'b100);
+    expect_report(23, 1, RSN_PRECHARGE);
+    step(idle_stim());
+    expect_eq("directed nothing left", 64'(m_txn_valid), 64'd0);
+    expect_eq("directed no release when empty", 64'(seen_release), 64'd0);
+    expect_eq("directed no load when empty", 64'(seen_load), 64'd0);
+    drain();
+  endtask
+
+  task automatic test_backpressure();
+    stim_t st;
+    $display("[tb_dcm_report] valid/ready back-pressure and monitor reset");
+    step(alloc_stim(1'b0, 1'b0, RSN_CLOSED_BANK, 30));
+    step(alloc_stim(1'b0, 1'b0, RSN_DATA_CONFLICT, 31));
+    for (int i = 0; i < 5; i++) begin
+      step(complete_stim(1'b0, -1));
+      expect_report(30, 1, RSN_CLOSED_BANK);
+      expect_eq("directed held, no release", 64'(seen_release), 64'd0);
+      expect_eq("directed held, no load", 64'(seen_load), 64'd0);
+    end
+    // Transfer and load of the next one at the same edge.
+    step(idle_stim());
+    expect_eq("directed load at transfer", 64'(seen_load), 64'd1);
+    expect_report(31, 1, RSN_DATA_CONFLICT);
+    // Monitor reset empties the register.
+    step(alloc_stim(1'b0, 1'b0, RSN_CLOSED_BANK, 32));
+    monitor_reset(1);
+    expect_eq("directed valid low after reset", 64'(m_txn_valid), 64'd0);
+    st = idle_stim();
+    st.ready = 1'b0;
+    step(st);
+    expect_eq("directed nothing after reset", 64'(m_txn_valid), 64'd0);
+  endtask
+
+  // ------------------------------------------------------------- random phase
+  int rst_left;
+  bit stalled;
+  int cov_bypass_over_finished;
+  int cov_hold;
+  int cov_loads;
+
+  function automatic stim_t random_stim();
+    stim_t st = idle_stim();
+    int live_slots[$];
+    int pick;
+    if (rst_left == 0 && $urandom_range(2999, 0) == 0) rst_left = $urandom_range(3, 1);
+    if (rst_left > 0) begin
+      rst_left--;
+      st.rst = 1'b1;
+    end
+    if ($urandom_range(39, 0) == 0) stalled = !stalled;
+    st.ready = stalled ? ($urandom_range(7, 0) == 0) : ($urandom_range(7, 0) != 0);
+    for (int s = 0; s < PEND_DEPTH; s++) if (q_life[s] == L_LIVE) live_slots.push_back(s);
+    // At most one last beat per cycle: only one window is active.
+    if (live_slots.size() > 0 && $urandom_range(3, 0) == 0)
+      st.complete_slot = live_slots[$urandom_range(live_slots.size()-1, 0)];
+    if ($urandom_range(9, 0) == 0) begin
+      st.abandon_mask = PEND_DEPTH'($urandom());
+      if (st.complete_slot >= 0) st.abandon_mask[st.complete_slot] = 1'b0;
+      pick = $urandom_range(4, 0);
+      st.abandon_reason = (pick == 0) ? RSN_PRECHARGE : (pick == 1) ? RSN_PRECHARGE_ALL :
+          (pick == 2) ? RSN_DEVICE_RESET : (pick == 3) ? RSN_ILLEGAL_CMD : RSN_DATA_INCOMPLETE;
+    end
+    if ($urandom_range(9, 0) < 4) begin
+      st.alloc = 1'b1;
+      pick = $urandom_range(9, 0);
+      st.alloc_live = (pick < 7);
+      st.alloc_reason = (pick < 7) ? RSN_NONE : (pick == 7) ? RSN_CLOSED_BANK :
+          (pick == 8) ? RSN_DATA_CONFLICT : RSN_UNFRAMED;
+      st.alloc_dir = int'(coin());
+      st.alloc_bank = $urandom_range(BANKS - 1, 0);
+      st.alloc_row = rand64();
+      st.alloc_row_res = coin() ? R_KNOWN : R_UNKNOWN;
+      st.alloc_col = $urandom_range((1 << COL_W) - 1, 0);
+      st.alloc_bl = $urandom_range(4, 1);
+      st.alloc_burst_res = (st.alloc_reason == RSN_UNFRAMED) ? R_UNKNOWN :
+          (coin() ? R_KNOWN : R_CONFIG);
+    end
+    return st;
+  endfunction
+
+  initial begin
+    int seed;
+    stim_t st;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    process::self().srandom(seed);
+    checks = 0;
+    errors = 0;
+    cycle_no = 0;
+    seq_next = 0;
+    ts_model = 0;
+    model_valid = 1'b0;
+    r_valid = 1'b0;
+    r_outcome = 0;
+    r_reason = 0;
+    r_dir = 0;
+    r_bank = 0;
+    r_row = 0;
+    r_row_flag = 0;
+    r_col = 0;
+    r_bl = 0;
+    r_burst_flag = 0;
+    r_issue_ts = 0;
+    r_end_ts = 0;
+    rst_left = 0;
+    stalled = 1'b0;
+    cov_bypass_over_finished = 0;
+    cov_hold = 0;
+    cov_loads = 0;
+    for (int s = 0; s < PEND_DEPTH; s++) begin
+      q_life[s] = L_FREE;
+      q_reason[s] = 0;
+      q_dir[s] = 0;
+      q_bank[s] = 0;
+      q_row[s] = 0;
+      q_row_res[s] = 0;
+      q_col[s] = 0;
+      q_bl[s] = 0;
+      q_burst_res[s] = 0;
+      q_issue_ts[s] = 0;
+      q_end_ts[s] = 0;
+      q_seq[s] = 0;
+    end
+    // The directed cases use four slots; a smaller queue cannot run them.
+    if (PEND_DEPTH < 4) begin
+      $display("TEST FAILED: tb_dcm_report needs PEND_DEPTH >= 4");
+      $fatal(1);
+    end
+    rst_n = 1'b0;
+    ts_now = '0;
+    m_txn_ready = 1'b0;
+    slot_life_flat = '0;
+    slot_reason_flat = '0;
+    slot_dir = '0;
+    slot_bank_flat = '0;
+    slot_row_flat = '0;
+    slot_row_res_flat = '0;
+    slot_col_flat = '0;
+    slot_bl_flat = '0;
+    slot_burst_res_flat = '0;
+    slot_issue_ts_flat = '0;
+    slot_end_ts_flat = '0;
+    slot_older_flat = '0;
+    slot_complete = '0;
+    @(posedge clk);
+    #1;
+    monitor_reset(2);
+    test_bypass_first();
+    test_age_order();
+    test_backpressure();
+
+    $display("[tb_dcm_report] random phase, seed %0d, %0d cycles", seed, RANDOM_CYCLES);
+    monitor_reset(2);
+    for (int i = 0; i < RANDOM_CYCLES; i++) begin
+      st = random_stim();
+      if (!st.rst && st.complete_slot >= 0 && (!r_valid || st.ready) && oldest_finished() >= 0)
+        cov_bypass_over_finished++;
+      if (!st.rst && r_valid && !st.ready) cov_hold++;
+      step(st);
+      if (!st.rst && seen_load === 1'b1) cov_loads++;
+    end
+    $display("[tb_dcm_report] random coverage: loads=%0d holds=%0d bypass-over-finished=%0d",
+             cov_loads, cov_hold, cov_bypass_over_finished);
+    if (cov_loads == 0 || cov_hold == 0 || cov_bypass_over_finished == 0) begin
+      $display("TEST FAILED: tb_dcm_report random phase missed a case");
+      $fatal(1);
+    end
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED: tb_dcm_report checks=%0d", checks);
+      $finish;
+    end else begin
+      $display("TEST FAILED: tb_dcm_report errors=%0d checks=%0d", errors, checks);
+      $fatal(1);
+    end
+  end
+
+endmodule
