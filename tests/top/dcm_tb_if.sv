@@ -14,6 +14,9 @@ interface dcm_tb_if #(
   localparam int BA_W = $clog2(BANKS);
   localparam int OCC_W = $clog2(PEND_DEPTH + 1);
 
+  // The bench reads these through a virtual interface, which lint does not follow;
+  // the clocking block is used the same way.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic             rst_n;
   logic             s_ddr_reset_n;
   logic             s_ddr_cs_n;
@@ -73,4 +76,5 @@ interface dcm_tb_if #(
     output s_ddr_ba, s_ddr_addr, s_ddr_wrdata_en, s_ddr_rddata_valid;
     output cfg_valid, cfg_burst_len, cfg_read_lat, cfg_write_lat, clear_sticky, m_txn_ready;
   endclocking
+  /* verilator lint_on UNUSEDSIGNAL */
 endinterface

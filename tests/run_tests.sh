@@ -1,0 +1,90 @@
+#!/usr/bin/env bash
+# Builds and runs the benches listed in tests/cases/unit_tests.txt and
+# tests/cases/top_tests.txt, in parallel, and prints one "N passed, N failed"
+# line. A failing run named in the README's known-issues list is reported as
+# known and does not fail the suite; any other failure, crash or time-out does.
+set -uo pipefail
+export BUILD=${BUILD:-build} VERILATOR=${VERILATOR:-verilator}
+JOBS=${JOBS:-$(nproc)}
+export RTL_SRCS SVA_SRCS VL_FLAGS
+RTL_SRCS=$(grep '\.v$' rtl/ddr_cmd_monitor.f | tr '\n' ' ')
+SVA_SRCS=$(ls sva/*.sv | tr '\n' ' ')
+# Random initial state in every build, assertions on, user coverage collected.
+VL_FLAGS="--binary --timing --assert --coverage-user --x-assign unique --x-initial unique -Wall -Wno-fatal -Irtl -Itests/top -j 2"
+mkdir -p "$BUILD/logs"
+
+# One build per bench and parameter variant: "<dir> <top> <extra flags...>".
+build_one() {
+  local dir=$1 top=$2
+  shift 2
+  local srcs
+  mkdir -p "$BUILD/$dir"
+  if [ "$top" = tb_top ]; then
+    srcs="-f rtl/ddr_cmd_monitor.f $SVA_SRCS tests/top/dcm_tb_if.sv tests/top/dcm_tb_pkg.sv tests/top/tb_top.sv"
+  else
+    srcs="$RTL_SRCS $SVA_SRCS tests/unit/$top.sv"
+  fi
+  # shellcheck disable=SC2086
+  if $VERILATOR $VL_FLAGS -Mdir "$BUILD/$dir" --top-module "$top" "$@" $srcs \
+    >"$BUILD/logs/build-${dir//\//-}.log" 2>&1; then
+    echo "built $dir"
+  else
+    echo "BUILD FAILED $dir (see $BUILD/logs/build-${dir//\//-}.log)"
+    rm -f "$BUILD/$dir/V$top"
+  fi
+}
+# One run: "<name> <dir> <top> <seed> <plusargs...>"; a run has 300 s.
+run_one() {
+  local name=$1 dir=$2 top=$3 seed=$4
+  shift 4
+  local log="$BUILD/logs/run-${name//[:\/]/_}.log"
+  if [ ! -x "$BUILD/$dir/V$top" ]; then
+    echo "no executable (build failed)" >"$log"
+  else
+    (cd "$BUILD/$dir" && timeout 300 "./V$top" +verilator+rand+reset+2 "+verilator+seed+$seed" \
+      "+seed=$seed" "$@") >"$log" 2>&1
+    echo "exit=$?" >>"$log"
+  fi
+  if grep -q '^exit=0$' "$log" && grep -q '^TEST PASSED' "$log" && ! grep -q 'TEST FAILED' "$log"; then
+    echo "PASS $name"
+  else
+    echo "FAIL $name"
+  fi
+}
+export -f build_one run_one
+
+builds=() runs=()
+while read -r bench seed rest; do
+  [ -z "${bench:-}" ] || [ "${bench:0:1}" = "#" ] && continue
+  suffix=$(echo "$rest" | tr -c 'A-Za-z0-9\n' '_' | tr -d '\n')
+  dir="unit/$bench${suffix:+_$suffix}"
+  builds+=("$dir $bench${rest:+ $rest}")
+  runs+=("${bench}${suffix:+_$suffix}:$seed $dir $bench $seed")
+done <tests/cases/unit_tests.txt
+while read -r test seed set; do
+  [ -z "${test:-}" ] || [ "${test:0:1}" = "#" ] && continue
+  if [ "$set" = small ]; then define=+define+DCM_SMALL; else define=; fi
+  builds+=("top-$set tb_top${define:+ $define}")
+  runs+=("top:$test:$set:$seed top-$set tb_top $seed +test=$test")
+done <tests/cases/top_tests.txt
+
+# No line may end in a blank: xargs -L would join it with the next one.
+printf '%s\n' "${builds[@]}" | sort -u | xargs -P "$((JOBS / 2 > 0 ? JOBS / 2 : 1))" -L 1 bash -c 'build_one "$@"' _
+results=$(printf '%s\n' "${runs[@]}" | xargs -P "$JOBS" -L 1 bash -c 'run_one "$@"' _ | sort)
+echo "$results"
+
+known=$(sed -n '/^## Known issues/,/^## [^K]/p' README.md | grep -oP '^- `\K[^`]+' || true)
+passed=0 failed=0 known_failed=0
+while read -r verdict name; do
+  [ -z "$verdict" ] && continue
+  if [ "$verdict" = PASS ]; then
+    passed=$((passed + 1))
+  elif grep -qxF "$name" <<<"$known"; then
+    known_failed=$((known_failed + 1))
+    echo "known issue, still failing: $name"
+  else
+    failed=$((failed + 1))
+  fi
+done <<<"$results"
+echo "$passed passed, $failed failed ($known_failed known failures listed in README.md)"
+[ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]
