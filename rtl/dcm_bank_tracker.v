@@ -26,10 +26,7 @@ module dcm_bank_tracker #(
     output wire                   mode_write_illegal
 );
 
-  // The shared header declares every constant; this unit uses only some.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dcm_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   // Bank table. State is control and is reset to UNKNOWN (nothing witnessed).
   // A row is data: it is written by every ACTIVATE of its bank and read only

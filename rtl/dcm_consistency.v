@@ -16,10 +16,7 @@ module dcm_consistency #(
     output wire [            BA_W-1:0] divergence_bank
 );
 
-  // The shared header declares every constant; this unit uses only some.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dcm_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   // Array views of the event route's table, for the per-slot lookups.
   wire [BS_W-1:0] bank_state_arr[0:BANKS-1];

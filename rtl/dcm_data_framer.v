@@ -22,10 +22,7 @@ module dcm_data_framer #(
     output wire                  unjudged_evt
 );
 
-  // The constants header declares every project constant; a unit uses a few.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dcm_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam [WIN_W-1:0] WIN_ZERO = {WIN_W{1'b0}};
   localparam [WIN_W-1:0] WIN_ONE = {{(WIN_W - 1) {1'b0}}, 1'b1};

@@ -54,10 +54,7 @@ module dcm_pend_queue #(
     output wire [                 BA_W-1:0] incomplete_bank
 );
 
-  // The shared header declares every constant; this unit uses only some.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dcm_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   // Occupancy steps by at most one allocation and one release per cycle.
   localparam [OCC_W-1:0] OCC_ONE = {{(OCC_W - 1) {1'b0}}, 1'b1};

@@ -42,10 +42,7 @@ module dcm_report #(
     output wire                             rpt_abandoned
 );
 
-  // The shared header declares every constant; this unit uses only some.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dcm_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   // Control state: reset.
   reg                               m_txn_valid_reg;

@@ -40,10 +40,7 @@ module dcm_status #(
     output wire [ BA_W-1:0] consistency_bank
 );
 
-  // The constants header declares every project constant; a unit uses a few.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dcm_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   // Counter slots: the error classes at their class index, then the report
   // and blind-interval counters.

@@ -26,10 +26,7 @@ module dcm_bank_tracker_checker #(
     input logic                   mode_write_illegal
 );
 
-  // The shared header declares every constant; this checker uses only some.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dcm_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam logic [BANKS*BS_W-1:0] ALL_UNKNOWN = {BANKS{BS_UNKNOWN}};
   localparam logic [BANKS*BS_W-1:0] ALL_CLOSED = {BANKS{BS_CLOSED}};

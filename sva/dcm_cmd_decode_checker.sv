@@ -39,10 +39,7 @@ module dcm_cmd_decode_checker #(
     input logic             rd_strobe
 );
 
-  // The shared header declares every constant; this checker uses only some.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dcm_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam int KINDS = 10;
 

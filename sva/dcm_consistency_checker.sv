@@ -18,10 +18,7 @@ module dcm_consistency_checker #(
     input logic [            BA_W-1:0] divergence_bank
 );
 
-  // The shared header declares every constant; this checker uses only some.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dcm_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   // Divergence of slot s, written from the rule: a LIVE slot on a CLOSED
   // bank, or with a KNOWN row on a bank UNKNOWN or OPEN with another row.

@@ -27,10 +27,7 @@ module dcm_data_framer_checker #(
 );
 
   // The constants header declares every project constant; the checker uses a few.
-  // Ports are declared after it because their widths come from it.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dcm_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input logic clk;
   input logic rst_n;

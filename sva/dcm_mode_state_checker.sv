@@ -22,10 +22,7 @@ module dcm_mode_state_checker (
     input logic [11:0] cfg_applied_reg
 );
 
-  // The shared header declares every constant; this checker uses only some.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dcm_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   // Word layout {valid, burst code, read latency, write latency}.
   localparam int CFG_WL_LSB = 0;

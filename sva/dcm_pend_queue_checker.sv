@@ -55,10 +55,7 @@ module dcm_pend_queue_checker #(
     input logic [                 BA_W-1:0] incomplete_bank
 );
 
-  // The shared header declares every constant; this checker uses only some.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dcm_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   // Checker-only flop: slot state is defined from the first reset edge on.
   /* verilator lint_off PROCASSINIT */

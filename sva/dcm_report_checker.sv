@@ -43,10 +43,7 @@ module dcm_report_checker #(
     input logic                             rpt_abandoned
 );
 
-  // The shared header declares every constant; this checker uses only some.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dcm_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   // Checker-only flop: the output register is defined from the first reset.
   /* verilator lint_off PROCASSINIT */

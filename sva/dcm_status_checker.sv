@@ -40,10 +40,7 @@ module dcm_status_checker #(
     input logic [ BA_W-1:0] consistency_bank
 );
 
-  // The constants header declares every project constant; the checker uses a few.
-  /* verilator lint_off UNUSEDPARAM */
   `include "dcm_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam COUNTERS = ERR_CLASSES + 3;
   localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
