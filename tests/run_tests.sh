@@ -10,7 +10,7 @@ export RTL_SRCS SVA_SRCS VL_FLAGS
 RTL_SRCS=$(grep '\.v$' rtl/ddr_cmd_monitor.f | tr '\n' ' ')
 SVA_SRCS=$(ls sva/*.sv | tr '\n' ' ')
 # Random initial state in every build, assertions on, user coverage collected.
-VL_FLAGS="--binary --timing --assert --coverage-user --x-assign unique --x-initial unique -Wall -Wno-fatal -Irtl -Itests/top -j 2"
+VL_FLAGS="--binary --timing --timescale 1ns/1ps --assert --coverage-user --x-assign unique --x-initial unique -Wall -Wno-fatal -Irtl -Itests/top -j 2"
 mkdir -p "$BUILD/logs"
 
 # One build per bench and parameter variant: "<dir> <top> <extra flags...>".
@@ -41,8 +41,11 @@ run_one() {
   if [ ! -x "$BUILD/$dir/V$top" ]; then
     echo "no executable (build failed)" >"$log"
   else
+    # Each run writes its own coverage data file; parallel runs share a folder.
+    local cov="$PWD/$BUILD/coverage/${name//[:\/]/_}.dat"
+    mkdir -p "$BUILD/coverage"
     (cd "$BUILD/$dir" && timeout 300 "./V$top" +verilator+rand+reset+2 "+verilator+seed+$seed" \
-      "+seed=$seed" "$@") >"$log" 2>&1
+      "+verilator+coverage+file+$cov" "+seed=$seed" "$@") >"$log" 2>&1
     echo "exit=$?" >>"$log"
   fi
   if grep -q '^exit=0$' "$log" && grep -q '^TEST PASSED' "$log" && ! grep -q 'TEST FAILED' "$log"; then

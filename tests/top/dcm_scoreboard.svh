@@ -496,13 +496,13 @@ class dcm_checker_env;
     rate = commands_per_clock();
     if (rate >= 0.0)
       $display(
-          "commands per clock = %0.3f (target 1), %0d commands in %0d cycles, %0d dropped",
+          "commands acted on per clock = %0.3f, %0d commands in %0d cycles, %0d dropped",
           rate,
           cmd_total + cmd_count,
           command_cycles(),
           cmd_dropped
       );
-    else $display("commands per clock: not measured (no command acted on)");
+    else $display("commands acted on per clock: none acted on");
   endfunction
 endclass
 /* verilator lint_on DECLFILENAME */

@@ -491,6 +491,10 @@ class tst_one_cmd_per_clock extends dcm_test;
     $display("stimulus: commands per clock = %0.3f (target 1), %0d commands in %0d cycles", rate,
              gen.meas_cmds, gen.meas_cycles);
     expect_eq("a command on every cycle", 64'(gen.meas_cmds), 64'(gen.meas_cycles));
+    // The monitor's side of the target: every driven command acted on, one per clock.
+    $display("commands per clock = %0.3f (target 1), as acted on by the monitor",
+             env.commands_per_clock());
+    expect_true("monitor took one command per clock", env.commands_per_clock() == 1.0);
     foreach (bank_done[b]) bank_done[b] = 0;
     foreach (watch.seen[i])
       if (watch.seen[i].outcome === 1'b0) bank_done[int'(watch.seen[i].bank)] = 1;
