@@ -1,0 +1,120 @@
+# ddr_cmd_monitor
+
+A passive DDR command-bus monitor in synthesizable Verilog-2005 for a
+broadcast frame-store chip. It sits beside the memory controller, sees only the
+controller's command pins and data-phase strobes, and rebuilds bank, row, mode
+and transaction state from them alone. It publishes every transaction,
+complete or abandoned (with a reason code), each row and burst length flagged
+known, unknown or configured, and flags protocol trouble live: per error class
+a one-cycle pulse, a sticky flag and a saturating counter, plus a sticky
+consistency pin fed by a second, transaction-derived reconstruction of bank
+state.
+
+Parameters: `BANKS=16`, `ROW_W=16`, `COL_W=10`, `PEND_DEPTH=8`, `TS_W=16`,
+`CNT_W=16`; also built and tested at `BANKS=8, PEND_DEPTH=4`.
+Targets: one command per clock at 100 MHz on IHP SG13G2; a transaction report
+within 2 cycles of its last data beat.
+
+The specification is `doc/specification.rst`: pins, command truth table, mode
+register, legality table, order of effects, framing, queue, report, status.
+
+## Layout
+
+| folder | contents |
+|---|---|
+| `rtl/` | the units, the constants header `dcm_defs.vh`, the top `ddr_cmd_monitor.v`, file list `ddr_cmd_monitor.f` |
+| `sva/` | one bound SystemVerilog checker per unit (each file ends with its `bind`) |
+| `tests/unit/` | self-checking unit benches, one per unit |
+| `tests/top/` | class-based top-level bench: stimulus, independent reference model, scoreboard, coverage, tests |
+| `tests/cases/` | run lists: `unit_tests.txt`, `top_tests.txt` (bench or test, seed, parameter set) |
+| `flow/` | OpenROAD flow settings, SDC, report reader |
+| `doc/` | specification (reStructuredText) |
+
+## Build and test
+
+Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`; for `make pnr`
+the OpenROAD flow scripts in `$FLOW_HOME` with IHP SG13G2 in `$PDK_ROOT`.
+
+    make lint    # Verilator -Wall and slang on RTL and benches, Verible format check
+    make test    # every unit and top-level run of tests/cases/; prints "N passed, N failed"
+    make elab    # Yosys read_slang at both parameter sets: no latch, loop, undriven or multiply driven net
+    make pnr     # release only: OpenROAD flow on IHP SG13G2 into build/pnr
+
+The test command is `make test`. CI runs `bash .ci/run`, which checks the
+tools and runs `make lint`, `make test` and `make elab` from a clean `build/`.
+
+Every simulation is built with `--x-assign unique --x-initial unique` and run
+with `+verilator+rand+reset+2` and a fixed seed, with all checkers bound and
+assertions on. A run passes only when it exits 0 and prints `TEST PASSED`.
+
+## What works today
+
+- Every unit of the specification in RTL (`rtl/`), wired at the top with no
+  logic of its own and nothing tied off; each unit has a bound checker.
+- `make lint`: Verilator `-Wall` (RTL at both parameter sets, RTL with
+  checkers, every bench) and slang `-Wextra -Werror`, and Verible's format
+  check on every RTL, checker and bench file. Waivers are `lint_off`
+  comments, each with its reason beside it.
+- `make test`: 22 unit-bench runs (each unit, two seeds, most also at a smaller
+  parameter set) and 30 top-level runs (12 tests, 2 or 3 seeds each, 12 runs at
+  the small set). Unit benches carry their own models written from the
+  specification; the top-level bench checks every output of the design on
+  every cycle against an independent reference model, and each test adds its
+  own checks on the pins. 52 passed, 0 failed on main; about 3 minutes on 8
+  cores.
+- `make elab`: Yosys `read_slang`, `proc`, `flatten`, `check -assert` and a
+  latch select at both parameter sets: no latch, loop, undriven or multiply
+  driven net.
+
+### The top-level tests
+
+| test | what it shows |
+|---|---|
+| `main_path` | ACTIVATE, READ/WRITE, data, report at every burst length and a spread of latencies; read and write latencies that differ, windows finishing out of issue order |
+| `one_cmd_per_clock` | 10,000 cycles with a command on every cycle across all banks |
+| `queue_overflow` | queue filled with long-latency short bursts, one more column command dropped, counted, pulsed, sticky; back-pressure filling the queue |
+| `late_attach` | monitor reset released mid-stream with and without valid configuration pins; UNKNOWN rows, no false illegal commands, PRECHARGE-ALL resynchronises |
+| `precharge_all_mid_burst` | every live transaction abandoned PRECHARGE_ALL, the one in its data phase too; its later strobes orphan |
+| `orphan_data` | strobes with an empty queue, after an abandonment, of the wrong direction |
+| `cfg_change_queue_full` | a pin change waiting behind a full queue, applied on the first cycle with nothing live; a mode write discarding a waiting request |
+| `mode_sources` | mode from a mode write (KNOWN), from the pins (CONFIG), from neither (UNFRAMED) |
+| `illegal_rows` | every illegal row of the legality table, precharge with two accesses outstanding, access to a closed bank, device reset mid-burst |
+| `random_mixed` | mixed legal and illegal traffic with device and monitor resets in operation |
+| `consistency_fault` | a fault forced into the bank table from the bench raises `consistency_err` with the forced bank |
+| `consistency_quiet` | long legal traffic: `consistency_err` stays low |
+
+## Measured figures
+
+| figure | target | measured | measured by |
+|---|---|---|---|
+| report latency, last data beat on the pins to `m_txn_valid`, ready high | at most 2 cycles | 2 cycles in every top-level run (largest seen) | `make test` (printed by every top-level test) |
+| commands acted on per clock, command on every cycle | 1 | 1.000 (10,000 in 10,000 cycles, 3 runs) | `make test`, `one_cmd_per_clock` |
+| user coverage points (covergroup bins, cover properties), merged over the top-level runs | reported only | 73 of 73 hit | `make test`, then `verilator_coverage --write merged.dat build/coverage/top_*.dat` |
+| cells after synthesis, IHP SG13G2 | under 10,000 (architecture estimate) | 9,522 | `make pnr` (synthesis report) |
+
+## Known issues
+
+A failing run listed here (its name in backquotes, a reason after it) is
+reported by `make test` but does not fail it. The other lines are weaknesses,
+targets not yet met and features not yet built.
+
+No test run fails on main today.
+
+- Not yet built: the `coverage`, `formal` and `mutants` CI targets (90 % line
+  and branch coverage, SymbiYosys proofs of the key control properties, the
+  30-fault mutation table). The checkers' properties are written as concurrent
+  SVA only; their one-expression form for SymbiYosys is not written yet.
+- Verilator simulates two states, so the checkers' "no X after reset"
+  properties and the scoreboard's `!==` comparisons cannot see an X there; they
+  mean something only in a four-state simulator. The four-state run of the
+  synthesized netlist from X in Icarus (part of a release) has not been run.
+- Verilator 5.052 mis-samples a net declared inside a generate loop when it
+  is used in `$past` or before `|=>`; the checkers avoid that pattern (they
+  use module-level vectors indexed by the loop variable). A new checker that
+  uses it may fire falsely or miss a fault.
+- Two one-line faults planted in copies of the RTL while the reference model
+  was being written were not caught by the top-level bench then: one in the
+  lowest-divergent-bank encoder of `dcm_consistency` (the consistency fault
+  test forces one bank only) and one in the burst-code guard of
+  `dcm_pend_queue` (possibly unreachable: the mode fields are legal whenever
+  the mode is not UNKNOWN). Neither is analysed yet.
