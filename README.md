@@ -55,13 +55,13 @@ assertions on. A run passes only when it exits 0 and prints `TEST PASSED`.
   checkers, every bench) and slang `-Wextra -Werror`, and Verible's format
   check on every RTL, checker and bench file. Waivers are `lint_off`
   comments, each with its reason beside it.
-- `make test`: 22 unit-bench runs (each unit, two seeds, most also at a smaller
-  parameter set) and 30 top-level runs (12 tests, 2 or 3 seeds each, 12 runs at
+- `make test`: 24 unit-bench runs (each unit, two seeds, every parameterised
+  unit also at a smaller set) and 30 top-level runs (12 tests, 2 or 3 seeds each, 12 runs at
   the small set). Unit benches carry their own models written from the
   specification; the top-level bench checks every output of the design on
   every cycle against an independent reference model, and each test adds its
-  own checks on the pins. 52 passed, 0 failed on main; about 3 minutes on 8
-  cores.
+  own checks on the pins. 54 passed, 0 failed on main; `.ci/run` on a clean
+  clone took about 6 minutes on 8 shared cores.
 - `make elab`: Yosys `read_slang`, `proc`, `flatten`, `check -assert` and a
   latch select at both parameter sets: no latch, loop, undriven or multiply
   driven net.
