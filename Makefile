@@ -14,7 +14,7 @@ TOP_SRCS     := tests/top/dcm_tb_if.sv tests/top/dcm_tb_pkg.sv tests/top/tb_top.
 TOP_DEPS     := $(wildcard tests/top/*.sv tests/top/*.svh)
 SMALL_SET    := -GBANKS=8 -GPEND_DEPTH=4
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab pnr clean
+.PHONY: all lint lint-verilator lint-slang lint-format test elab coverage formal mutants pnr clean
 all: lint test elab
 
 # ---------------------------------------------------------------- lint
@@ -64,6 +64,16 @@ elab:
 	yosys -q -l $(BUILD)/elab-default.log -p 'read_slang -Irtl -f $(RTL_F); $(ELAB_CHECK)'
 	yosys -q -l $(BUILD)/elab-small.log -p 'read_slang -Irtl -f $(RTL_F) -G BANKS=8 -G PEND_DEPTH=4; $(ELAB_CHECK)'
 	@grep -h -E 'Number of cells|cells$$' $(BUILD)/elab-default.log | tail -n 1
+
+# ---------------------------------------------------------------- coverage, formal, mutants
+coverage:
+	BUILD=$(BUILD) JOBS=$(JOBS) bash tests/coverage.sh
+
+formal:
+	BUILD=$(BUILD) bash sva/formal/run.sh
+
+mutants:
+	BUILD=$(BUILD) JOBS=$(JOBS) bash tests/mutants.sh
 
 # ---------------------------------------------------------------- pnr
 # Release only (not per landing): the stock OpenROAD flow on IHP SG13G2.

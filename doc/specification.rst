@@ -312,7 +312,7 @@ is. None of these flops is reset.
 
 The monitor keeps ``applied``, the last accepted word it acted on. A *pending
 request* exists while ``accepted != applied``; ``cfg_change_pending`` is a flop
-equal to that comparison. Per edge, first rule that applies:
+equal to that comparison at every edge, monitor reset included. Per edge, first rule that applies:
 
 ==========================================  =================================================================
 event                                       effect
@@ -418,7 +418,8 @@ The slot loaded is FREE from the next cycle. While ``m_txn_valid &&
 kept as DONE. A transfer happens at an edge where ``m_txn_valid &&
 m_txn_ready``. A LIVE transaction is never published.
 
-Field values: outcome 0 and reason NONE for a complete transaction, outcome 1
+No report is loaded at an edge with ``rst_n`` low. Field values: outcome 0
+and reason NONE for a complete transaction, outcome 1
 with a non-zero reason for an abandoned one; the snapshot fields; end stamp =
 the S1 cycle it completed or was abandoned.
 
