@@ -9,6 +9,7 @@ VERILATOR    ?= verilator
 RTL_F        := rtl/ddr_cmd_monitor.f
 RTL_SRCS     := $(shell grep '\.v$$' $(RTL_F))
 SVA_SRCS     := $(wildcard sva/*.sv)
+FORMAL_PROPS := $(wildcard sva/formal/*_props.sv)
 UNIT_BENCHES := $(patsubst tests/unit/%.sv,%,$(wildcard tests/unit/tb_*.sv))
 TOP_SRCS     := tests/top/dcm_tb_if.sv tests/top/dcm_tb_pkg.sv tests/top/tb_top.sv
 TOP_DEPS     := $(wildcard tests/top/*.sv tests/top/*.svh)
@@ -31,6 +32,11 @@ lint-verilator:
 	    --top-module $$tb || exit 1; \
 	done
 	$(VERILATOR) --lint-only -Wall --timing -Irtl -Itests/top -f $(RTL_F) $(SVA_SRCS) $(TOP_SRCS) --top-module tb_top
+	@for props in $(FORMAL_PROPS); do \
+	  unit=$$(basename $$props _props.sv); echo "lint $$props"; \
+	  $(VERILATOR) --lint-only -Wall --timing -Irtl rtl/$$unit.v rtl/dcm_sync_2ff.v $$props \
+	    --top-module $$unit || exit 1; \
+	done
 
 lint-slang:
 	slang -Irtl -f $(RTL_F) --top ddr_cmd_monitor -Wextra --error-limit=50 -Werror
@@ -40,10 +46,14 @@ lint-slang:
 	  slang -Irtl $(RTL_SRCS) $(SVA_SRCS) tests/unit/$$tb.sv --top $$tb -Werror || exit 1; \
 	done
 	slang -Irtl -Itests/top -f $(RTL_F) $(SVA_SRCS) $(TOP_SRCS) --top tb_top -Werror
+	@for props in $(FORMAL_PROPS); do \
+	  unit=$$(basename $$props _props.sv); echo "slang $$props"; \
+	  slang -Irtl rtl/$$unit.v rtl/dcm_sync_2ff.v $$props --top $$unit -Werror || exit 1; \
+	done
 
 # --verify takes one file at a time; any file that would change fails lint.
 lint-format:
-	@bad=0; for f in $(RTL_SRCS) rtl/dcm_defs.vh $(SVA_SRCS) $(wildcard tests/unit/*.sv) $(TOP_DEPS); do \
+	@bad=0; for f in $(RTL_SRCS) rtl/dcm_defs.vh $(SVA_SRCS) $(FORMAL_PROPS) $(wildcard tests/unit/*.sv) $(TOP_DEPS); do \
 	  verible-verilog-format --verify $$f >/dev/null 2>&1 || { echo "not formatted: $$f"; bad=1; }; \
 	done; exit $$bad
 

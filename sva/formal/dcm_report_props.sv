@@ -1,0 +1,104 @@
+// dcm_report_props: one-expression properties of the report unit for
+// SymbiYosys, with the pending queue's reason invariant assumed on the slot
+// inputs. Each names the checker property it mirrors.
+module dcm_report_props #(
+    parameter int PEND_DEPTH = 8,
+    parameter int BA_W       = 4,
+    parameter int ROW_W      = 16,
+    parameter int COL_W      = 10,
+    parameter int TS_W       = 16
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic [PEND_DEPTH*2-1:0] slot_life_flat,
+    input logic [PEND_DEPTH*4-1:0] slot_reason_flat,
+    input logic                    m_txn_valid,
+    input logic                    m_txn_ready,
+    input logic                    m_txn_outcome,
+    input logic [             3:0] m_txn_reason,
+    input logic                    m_txn_dir,
+    input logic [        BA_W-1:0] m_txn_bank,
+    input logic [       ROW_W-1:0] m_txn_row,
+    input logic [             1:0] m_txn_row_flag,
+    input logic [       COL_W-1:0] m_txn_col,
+    input logic [             2:0] m_txn_burst_len,
+    input logic [             1:0] m_txn_burst_flag,
+    input logic [        TS_W-1:0] m_txn_issue_ts,
+    input logic [        TS_W-1:0] m_txn_end_ts
+);
+
+  `include "dcm_defs.vh"
+
+  localparam int PAYLOAD_W = 1 + REASON_W + 1 + BA_W + ROW_W + RES_W + COL_W + BL_W + RES_W +
+      TS_W + TS_W;
+
+  // Formal-only flops: the first cycle is a monitor reset, and the previous
+  // cycle's values stand in for $past in one-expression properties.
+  /* verilator lint_off PROCASSINIT */
+  logic init_reg = 1'b1;
+  logic past_chk_reg = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic past_stall_reg;
+  logic [PAYLOAD_W-1:0] past_payload_reg;
+
+  wire [PAYLOAD_W-1:0] payload = {
+    m_txn_outcome,
+    m_txn_reason,
+    m_txn_dir,
+    m_txn_bank,
+    m_txn_row,
+    m_txn_row_flag,
+    m_txn_col,
+    m_txn_burst_len,
+    m_txn_burst_flag,
+    m_txn_issue_ts,
+    m_txn_end_ts
+  };
+
+  always_ff @(posedge clk) begin
+    init_reg         <= 1'b0;
+    past_chk_reg     <= !init_reg && rst_n;
+    past_stall_reg   <= m_txn_valid && !m_txn_ready;
+    past_payload_reg <= payload;
+  end
+
+  // What the pending queue guarantees (its a_reason_matches_life, proved in
+  // dcm_pend_queue_props): an ABANDONED slot always holds a reason.
+  genvar slot;
+  generate
+    for (slot = 0; slot < PEND_DEPTH; slot++) begin : g_slot
+      always_comb begin
+        assume ((slot_life_flat[slot*LIFE_W+:LIFE_W] != LIFE_ABANDONED) ||
+                (slot_reason_flat[slot*REASON_W+:REASON_W] != REASON_NONE));
+      end
+    end
+  endgenerate
+
+  always_comb begin
+    if (init_reg) assume (!rst_n);
+  end
+
+  // Mirrors a_hold_while_stalled.
+  a_hold_while_stalled :
+  assert property (@(posedge clk) !past_chk_reg || !past_stall_reg ||
+      (m_txn_valid && (payload == past_payload_reg)));
+
+  // Mirrors a_abandoned_has_reason.
+  a_abandoned_has_reason :
+  assert property (@(posedge clk) init_reg || !rst_n || !m_txn_valid ||
+      (m_txn_outcome != OUTCOME_ABANDONED) || (m_txn_reason != REASON_NONE));
+
+  // Mirrors a_complete_no_reason.
+  a_complete_no_reason :
+  assert property (@(posedge clk) init_reg || !rst_n || !m_txn_valid ||
+      (m_txn_outcome != OUTCOME_COMPLETE) || (m_txn_reason == REASON_NONE));
+
+endmodule
+
+bind dcm_report dcm_report_props #(
+    .PEND_DEPTH(PEND_DEPTH),
+    .BA_W(BA_W),
+    .ROW_W(ROW_W),
+    .COL_W(COL_W),
+    .TS_W(TS_W)
+) u_dcm_report_props (.*);
