@@ -38,10 +38,12 @@ the OpenROAD flow scripts in `$FLOW_HOME` with IHP SG13G2 in `$PDK_ROOT`.
     make lint    # Verilator -Wall and slang on RTL and benches, Verible format check
     make test    # every unit and top-level run of tests/cases/; prints "N passed, N failed"
     make elab    # Yosys read_slang at both parameter sets: no latch, loop, undriven or multiply driven net
+    make formal  # SymbiYosys proofs of the key control properties (sva/formal/)
     make pnr     # release only: OpenROAD flow on IHP SG13G2 into build/pnr
 
 The test command is `make test`. CI runs `bash .ci/run`, which checks the
-tools and runs `make lint`, `make test` and `make elab` from a clean `build/`.
+tools and runs `make lint`, `make test`, `make elab` and `make formal` from a
+clean `build/`.
 
 Every simulation is built with `--x-assign unique --x-initial unique` and run
 with `+verilator+rand+reset+2` and a fixed seed, with all checkers bound and
@@ -62,6 +64,13 @@ assertions on. A run passes only when it exits 0 and prints `TEST PASSED`.
   every cycle against an independent reference model, and each test adds its
   own checks on the pins. 54 passed, 0 failed on main; `.ci/run` on a clean
   clone took about 6 minutes on 8 shared cores.
+- `make formal`: SymbiYosys k-induction (smtbmc, depth 4) of the key control
+  properties of the pending queue, data framer, report, mode state and bank
+  tracker, at the defaults and the small set: 9 tasks, all PASS, about 10 s.
+  Each property is one expression (`sva/formal/<unit>_props.sv`) and names the
+  concurrent property of the unit's checker that it mirrors and that runs in
+  every simulation. Each proof assumes of its inputs what the neighbouring
+  unit guarantees; those assumptions are listed in the props files.
 - `make elab`: Yosys `read_slang`, `proc`, `flatten`, `check -assert` and a
   latch select at both parameter sets: no latch, loop, undriven or multiply
   driven net.
@@ -100,10 +109,18 @@ targets not yet met and features not yet built.
 
 No test run fails on main today.
 
-- Not yet built: the `coverage`, `formal` and `mutants` CI targets (90 % line
-  and branch coverage, SymbiYosys proofs of the key control properties, the
-  30-fault mutation table). The checkers' properties are written as concurrent
-  SVA only; their one-expression form for SymbiYosys is not written yet.
+- Not yet built: the `coverage` and `mutants` CI targets (90 % line and
+  branch coverage; the 30-fault mutation table).
+- Two assumptions of the mode-state proof are not proved anywhere: a legal
+  mode-register-0 write never carries a reserved field (the decoder's
+  `cmd_mode_reserved` check, read but not proved), and the unreset
+  configuration filter starts from a normalised word.
+- The configuration synchronizer and stability filter are not reset (they
+  refill from the pins). If the configuration pins never hold one word for two
+  cycles during the first monitor reset, the accepted word can keep its
+  power-up value, and the mode can come up CONFIG with illegal fields (write
+  latency 0 would wrap the window start). The specification requires the
+  reset to be held 8 cycles with the pins steady; the design does not check it.
 - Verilator simulates two states, so the checkers' "no X after reset"
   properties and the scoreboard's `!==` comparisons cannot see an X there; they
   mean something only in a four-state simulator. The four-state run of the
