@@ -9,8 +9,9 @@ JOBS=${JOBS:-$(nproc)}
 export RTL_SRCS SVA_SRCS VL_FLAGS
 RTL_SRCS=$(grep '\.v$' rtl/ddr_cmd_monitor.f | tr '\n' ' ')
 SVA_SRCS=$(ls sva/*.sv | tr '\n' ' ')
-# Random initial state in every build, assertions on, user coverage collected.
-VL_FLAGS="--binary --timing --timescale 1ns/1ps --assert --coverage-user --x-assign unique --x-initial unique -Wall -Wno-fatal -Irtl -Itests/top -j 2"
+# Random initial state in every build, assertions on, user coverage collected;
+# VL_EXTRA adds flags (make coverage adds line and branch coverage).
+VL_FLAGS="--binary --timing --timescale 1ns/1ps --assert --coverage-user --x-assign unique --x-initial unique -Wall -Wno-fatal -Irtl -Itests/top -j 2 ${VL_EXTRA:-}"
 mkdir -p "$BUILD/logs"
 
 # One build per bench and parameter variant: "<dir> <top> <extra flags...>".
@@ -42,8 +43,9 @@ run_one() {
     echo "no executable (build failed)" >"$log"
   else
     # Each run writes its own coverage data file; parallel runs share a folder.
-    local cov="$PWD/$BUILD/coverage/${name//[:\/]/_}.dat"
     mkdir -p "$BUILD/coverage"
+    local cov
+    cov="$(cd "$BUILD" && pwd)/coverage/${name//[:\/]/_}.dat"
     (cd "$BUILD/$dir" && timeout 300 "./V$top" +verilator+rand+reset+2 "+verilator+seed+$seed" \
       "+verilator+coverage+file+$cov" "+seed=$seed" "$@") >"$log" 2>&1
     echo "exit=$?" >>"$log"

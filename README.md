@@ -39,11 +39,13 @@ the OpenROAD flow scripts in `$FLOW_HOME` with IHP SG13G2 in `$PDK_ROOT`.
     make test    # every unit and top-level run of tests/cases/; prints "N passed, N failed"
     make elab    # Yosys read_slang at both parameter sets: no latch, loop, undriven or multiply driven net
     make formal  # SymbiYosys proofs of the key control properties (sva/formal/)
+    make coverage  # make test again with line and branch coverage: 90 % targets, every cover point hit
+    make mutants   # the 30 planted faults of tests/cases/mutants.tsv, each against its test
     make pnr     # release only: OpenROAD flow on IHP SG13G2 into build/pnr
 
 The test command is `make test`. CI runs `bash .ci/run`, which checks the
-tools and runs `make lint`, `make test`, `make elab` and `make formal` from a
-clean `build/`.
+tools and runs `make lint`, `make test`, `make elab`, `make formal`,
+`make coverage` and `make mutants` from a clean `build/`.
 
 Every simulation is built with `--x-assign unique --x-initial unique` and run
 with `+verilator+rand+reset+2` and a fixed seed, with all checkers bound and
@@ -71,6 +73,16 @@ assertions on. A run passes only when it exits 0 and prints `TEST PASSED`.
   concurrent property of the unit's checker that it mirrors and that runs in
   every simulation. Each proof assumes of its inputs what the neighbouring
   unit guarantees; those assumptions are listed in the props files.
+- `make coverage`: the `make test` lists again with Verilator line and branch
+  coverage; merged, 100 % of the RTL's line points (71 of 71) and branch points
+  (140 of 140), and every cover point of the benches and checkers hit (71 of
+  71), against targets of 90 %, 90 % and all. No exclusion is needed; the
+  exclusions file `tests/cases/coverage_exclusions.txt` takes one per line
+  with its reason.
+- `make mutants`: 30 deliberate one-line faults (`tests/cases/mutants.tsv`,
+  lines drawn once with `shuf`, 15 in control logic and 15 in the data path),
+  each planted in a copy of `rtl/` and run against the test named in the table
+  after that test has passed on the real RTL: 30 killed, none waived.
 - `make elab`: Yosys `read_slang`, `proc`, `flatten`, `check -assert` and a
   latch select at both parameter sets: no latch, loop, undriven or multiply
   driven net.
@@ -109,8 +121,16 @@ targets not yet met and features not yet built.
 
 No test run fails on main today.
 
-- Not yet built: the `coverage` and `mutants` CI targets (90 % line and
-  branch coverage; the 30-fault mutation table).
+- Coverage cannot see two files: `rtl/dcm_consistency.v` and the top are
+  continuous assignments without conditions, so they have no line or branch
+  point (toggle coverage is not collected). The `c_kind` cover in the decoder
+  checker sits in a generate loop that Verilator merges into one point, so it
+  shows that some command kind was decoded, not each one (the decoder's case
+  arms are covered by line points).
+- The mutation table's draw fell on six units; none of its 30 lines is in
+  `dcm_data_framer`, `dcm_consistency` or `dcm_sync_2ff`. 29 of the 30 are
+  first stopped by a bound checker; whether the benches' own checks alone
+  would catch them was not measured.
 - Two assumptions of the mode-state proof are not proved anywhere: a legal
   mode-register-0 write never carries a reserved field (the decoder's
   `cmd_mode_reserved` check, read but not proved), and the unreset
