@@ -100,8 +100,8 @@ module dcm_cmd_decode #(
   assign cmd_row = s_ddr_addr_s0_reg;
   assign cmd_col = s_ddr_addr_s0_reg[COL_W-1:0];
 
-  // Mode register 0 is the only one tracked; writes to the others are legal and
-  // carry no fields the monitor uses.
+  // Mode register 0 is the only one tracked; writes to the others are judged
+  // for legality but carry no fields the monitor uses.
   assign cmd_mr0 = (cmd_kind_dec == CMD_MODE_WRITE) && (s_ddr_ba_s0_reg == {BA_W{1'b0}});
   assign cmd_mode_bl = s_ddr_addr_s0_reg[MR_BL_LSB+:BL_W];
   assign cmd_mode_rl = s_ddr_addr_s0_reg[MR_RL_LSB+:LAT_W];
