@@ -149,9 +149,12 @@ No test run fails on main today.
   is used in `$past` or before `|=>`; the checkers avoid that pattern (they
   use module-level vectors indexed by the loop variable). A new checker that
   uses it may fire falsely or miss a fault.
-- Two one-line faults planted in copies of the RTL while the reference model
-  was being written were not caught by the top-level bench then: one in the
+- An early probe planted two one-line faults in copies of the RTL that an
+  earlier form of the top-level bench did not catch: one in the
   lowest-divergent-bank encoder of `dcm_consistency` (the consistency fault
   test forces one bank only) and one in the burst-code guard of
   `dcm_pend_queue` (possibly unreachable: the mode fields are legal whenever
-  the mode is not UNKNOWN). Neither is analysed yet.
+  the mode is not UNKNOWN). Neither is in the mutation table. The encoder
+  fault (each divergent bank taken as the lowest) was run by hand on a copy
+  against `tb_dcm_consistency` seed 1, which fails on it; the guard fault has
+  not been run against the current benches or analysed.
