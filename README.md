@@ -111,7 +111,16 @@ assertions on. A run passes only when it exits 0 and prints `TEST PASSED`.
 | report latency, last data beat on the pins to `m_txn_valid`, ready high | at most 2 cycles | 2 cycles in every top-level run (largest seen) | `make test` (printed by every top-level test) |
 | commands acted on per clock, command on every cycle | 1 | 1.000 (10,000 in 10,000 cycles, 3 runs) | `make test`, `one_cmd_per_clock` |
 | user coverage points (covergroup bins, cover properties), merged over the top-level runs | reported only | 73 of 73 hit | `make test`, then `verilator_coverage --write merged.dat build/coverage/top_*.dat` |
-| cells after synthesis, IHP SG13G2 | under 10,000 (architecture estimate) | 9,522 | `make pnr` (synthesis report) |
+| cells after synthesis, IHP SG13G2 | under 10,000 (architecture estimate) | 9,522 | `make pnr` flow (synthesis report) |
+| worst setup slack at 10 ns (100 MHz), slow corner, after route | no negative slack | +1.70 ns, 0 setup violations | `make pnr` flow (`6_finish.rpt`, read by `flow/report_summary.sh`) |
+| worst hold slack, fast corner, after route | no negative slack | +0.12 ns, 0 hold violations | `make pnr` flow (as above) |
+| router DRC | none | clean | `make pnr` flow (`5_route_drc.rpt` empty) |
+
+The flow figures come from one run of the stock OpenROAD flow with
+`flow/config.mk` and `flow/constraint.sdc`, the settings `make pnr` uses, on a
+copy of `rtl/` taken before the last comment-only edits; `make pnr` itself has
+not been run on main. The flow reports 95 max-fanout warnings (no slew or
+capacitance violation).
 
 ## Known issues
 
@@ -143,8 +152,9 @@ No test run fails on main today.
   reset to be held 8 cycles with the pins steady; the design does not check it.
 - Verilator simulates two states, so the checkers' "no X after reset"
   properties and the scoreboard's `!==` comparisons cannot see an X there; they
-  mean something only in a four-state simulator. The four-state run of the
-  synthesized netlist from X in Icarus (part of a release) has not been run.
+  mean something only in a four-state simulator. Not done yet (both belong to
+  a release): a top-level test on the synthesized netlist, and its run from X
+  in Icarus showing every control output known after reset.
 - Verilator 5.052 mis-samples a net declared inside a generate loop when it
   is used in `$past` or before `|=>`; the checkers avoid that pattern (they
   use module-level vectors indexed by the loop variable). A new checker that
