@@ -45,7 +45,8 @@ the OpenROAD flow scripts in `$FLOW_HOME` with IHP SG13G2 in `$PDK_ROOT`.
 
 The test command is `make test`. CI runs `bash .ci/run`, which checks the
 tools and runs `make lint`, `make test`, `make elab`, `make formal`,
-`make coverage` and `make mutants` from a clean `build/`.
+`make coverage` and `make mutants` from a clean `build/`; on a clean clone
+with an empty `HOME` it passed in about 12 minutes on 8 cores.
 
 Every simulation is built with `--x-assign unique --x-initial unique` and run
 with `+verilator+rand+reset+2` and a fixed seed, with all checkers bound and
@@ -64,8 +65,7 @@ assertions on. A run passes only when it exits 0 and prints `TEST PASSED`.
   the small set). Unit benches carry their own models written from the
   specification; the top-level bench checks every output of the design on
   every cycle against an independent reference model, and each test adds its
-  own checks on the pins. 54 passed, 0 failed on main; `.ci/run` on a clean
-  clone took about 6 minutes on 8 shared cores.
+  own checks on the pins. 54 passed, 0 failed on main.
 - `make formal`: SymbiYosys k-induction (smtbmc, depth 4) of the key control
   properties of the pending queue, data framer, report, mode state and bank
   tracker, at the defaults and the small set: 9 tasks, all PASS, about 10 s.
