@@ -24,9 +24,11 @@ register, legality table, order of effects, framing, queue, report, status.
 |---|---|
 | `rtl/` | the units, the constants header `dcm_defs.vh`, the top `ddr_cmd_monitor.v`, file list `ddr_cmd_monitor.f` |
 | `sva/` | one bound SystemVerilog checker per unit (each file ends with its `bind`) |
+| `sva/formal/` | SymbiYosys jobs and their one-expression property files, `run.sh` |
 | `tests/unit/` | self-checking unit benches, one per unit |
 | `tests/top/` | class-based top-level bench: stimulus, independent reference model, scoreboard, coverage, tests |
-| `tests/cases/` | run lists: `unit_tests.txt`, `top_tests.txt` (bench or test, seed, parameter set) |
+| `tests/` | `run_tests.sh` (make test), `coverage.sh`, `mutants.sh` |
+| `tests/cases/` | run lists `unit_tests.txt`, `top_tests.txt` (bench or test, seed, parameter set), `mutants.tsv`, `coverage_exclusions.txt` |
 | `flow/` | OpenROAD flow settings, SDC, report reader |
 | `doc/` | specification (reStructuredText) |
 
@@ -110,7 +112,8 @@ assertions on. A run passes only when it exits 0 and prints `TEST PASSED`.
 |---|---|---|---|
 | report latency, last data beat on the pins to `m_txn_valid`, ready high | at most 2 cycles | 2 cycles in every top-level run (largest seen) | `make test` (printed by every top-level test) |
 | commands acted on per clock, command on every cycle | 1 | 1.000 (10,000 in 10,000 cycles, 3 runs) | `make test`, `one_cmd_per_clock` |
-| user coverage points (covergroup bins, cover properties), merged over the top-level runs | reported only | 73 of 73 hit | `make test`, then `verilator_coverage --write merged.dat build/coverage/top_*.dat` |
+| RTL line points, branch points, cover points (covergroup bins and cover properties) | 90 %, 90 %, all | 71 of 71, 140 of 140, 71 of 71 | `make coverage` |
+| planted faults killed | 30 of 30, at most 2 waived | 30 of 30, none waived | `make mutants` |
 | cells after synthesis, IHP SG13G2 | under 10,000 (architecture estimate) | 9,522 | `make pnr` flow (synthesis report) |
 | worst setup slack at 10 ns (100 MHz), slow corner, after route | no negative slack | +1.70 ns, 0 setup violations | `make pnr` flow (`6_finish.rpt`, read by `flow/report_summary.sh`) |
 | worst hold slack, fast corner, after route | no negative slack | +0.12 ns, 0 hold violations | `make pnr` flow (as above) |
