@@ -1,6 +1,6 @@
-# ddr_cmd_monitor: lint, test and elab (run by .ci/run), and pnr (release only).
-# Benches build into build/; nothing here writes outside the repository but
-# the flow, which runs in build/pnr.
+# ddr_cmd_monitor: lint, test, elab, formal, coverage and mutants (all run by
+# .ci/run), and pnr (release only). Everything builds into build/; `all` is the
+# quick set lint, test and elab.
 
 SHELL        := bash
 BUILD        ?= build

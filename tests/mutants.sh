@@ -9,8 +9,10 @@ JOBS=${JOBS:-$(nproc)}
 TABLE=${MUTANTS_TABLE:-tests/cases/mutants.tsv}
 OUT=$(realpath -m "$BUILD/mutants")
 export OUT VL_FLAGS
-# The flags of tests/run_tests.sh, without coverage collection.
-VL_FLAGS="--binary --timing --timescale 1ns/1ps --assert --x-assign unique --x-initial unique -Wall -Wno-fatal -Itests/top -j 2"
+# The shared simulation flags, without coverage collection; each mutant adds its own RTL copy.
+# shellcheck source=tests/sim_flags.sh
+source tests/sim_flags.sh
+VL_FLAGS="$VL_BASE_FLAGS"
 
 # build_and_run <dir> <rtl copy> <test words>: prints PASS, FAIL or ERROR <why>.
 build_and_run() {

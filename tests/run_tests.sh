@@ -11,7 +11,9 @@ RTL_SRCS=$(grep '\.v$' rtl/ddr_cmd_monitor.f | tr '\n' ' ')
 SVA_SRCS=$(ls sva/*.sv | tr '\n' ' ')
 # Random initial state in every build, assertions on, user coverage collected;
 # VL_EXTRA adds flags (make coverage adds line and branch coverage).
-VL_FLAGS="--binary --timing --timescale 1ns/1ps --assert --coverage-user --x-assign unique --x-initial unique -Wall -Wno-fatal -Irtl -Itests/top -j 2 ${VL_EXTRA:-}"
+# shellcheck source=tests/sim_flags.sh
+source tests/sim_flags.sh
+VL_FLAGS="$VL_BASE_FLAGS --coverage-user -Irtl ${VL_EXTRA:-}"
 mkdir -p "$BUILD/logs"
 
 # One build per bench and parameter variant: "<dir> <top> <extra flags...>".
