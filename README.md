@@ -48,7 +48,7 @@ the OpenROAD flow scripts in `$FLOW_HOME` with IHP SG13G2 in `$PDK_ROOT`.
 The test command is `make test`. CI runs `bash .ci/run`, which checks the
 tools and runs `make lint`, `make test`, `make elab`, `make formal`,
 `make coverage` and `make mutants` from a clean `build/`; on a clean clone
-with an empty `HOME` it passed in 12 to 15 minutes on 8 cores.
+with an empty `HOME` it passed in 12 to 17 minutes on 8 cores.
 
 Every simulation is built with `--x-assign unique --x-initial unique` and run
 with `+verilator+rand+reset+2` and a fixed seed, with all checkers bound and
