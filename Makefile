@@ -1,83 +1,101 @@
-# ddr_cmd_monitor: lint, test, elab, formal, coverage and mutants (all run by
-# .ci/run), and pnr (release only). Everything builds into build/; `all` is the
-# quick set lint, test and elab.
+# Build of every block: lint, test and elab (per landing, all blocks), formal,
+# coverage and mutants (blocks past their first closure), synth and pnr (one
+# block at a time, BLOCK=<name>). Everything builds into $(BUILD)/.
 
-SHELL        := bash
-BUILD        ?= build
-JOBS         ?= $(shell nproc)
-VERILATOR    ?= verilator
-RTL_F        := rtl/ddr_cmd_monitor.f
-RTL_SRCS     := $(shell grep '\.v$$' $(RTL_F))
-SVA_SRCS     := $(wildcard sva/*.sv)
+SHELL     := bash
+BUILD     ?= build
+JOBS      ?= $(shell nproc)
+VERILATOR ?= verilator
+
+# Each block: its unit prefix and the parameter overrides of its small set.
+ALL_BLOCKS := ddr_cmd_monitor
+prefix.ddr_cmd_monitor     := dcm
+small.ddr_cmd_monitor      := -GBANKS=8 -GPEND_DEPTH=4
+prefix.ddr_cmd_spacing     := dcs
+small.ddr_cmd_spacing      := -GBANKS=8 -GFIFO_DEPTH=2
+prefix.ddr_refresh_auditor := dra
+small.ddr_refresh_auditor  := -GBANKS=8
+prefix.ddr_frame_addr_seq  := dfs
+small.ddr_frame_addr_seq   := -GSTREAMS=2
+BLOCKS ?= $(ALL_BLOCKS)
+# Blocks past their first closure: coverage, formal and mutants run on these.
+CLOSED_BLOCKS := ddr_cmd_monitor
+BLOCK ?= ddr_cmd_monitor
+
+rtl_of   = $(shell grep '\.v$$' rtl/$(1).f)
+sva_of   = $(wildcard $(patsubst rtl/%.v,sva/%_checker.sv,$(call rtl_of,$(1))))
+units_of = $(patsubst tests/$(1)/unit/%.sv,%,$(wildcard tests/$(1)/unit/tb_*.sv))
 FORMAL_PROPS := $(wildcard sva/formal/*_props.sv)
-UNIT_BENCHES := $(patsubst tests/unit/%.sv,%,$(wildcard tests/unit/tb_*.sv))
-TOP_SRCS     := tests/top/dcm_tb_if.sv tests/top/dcm_tb_pkg.sv tests/top/tb_top.sv
-TOP_DEPS     := $(wildcard tests/top/*.sv tests/top/*.svh)
-SMALL_SET    := -GBANKS=8 -GPEND_DEPTH=4
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab coverage formal mutants pnr clean
+.PHONY: all lint lint-format lint-formal test elab coverage formal mutants synth pnr clean
 all: lint test elab
 
 # ---------------------------------------------------------------- lint
-lint: lint-verilator lint-slang lint-format
+# Warnings are errors: -Wall without -Wno-fatal, slang -Werror. Per block: the
+# RTL at both parameter sets, with its checkers, every unit bench, the top bench.
+lint: $(addprefix lint-,$(BLOCKS)) lint-formal lint-format
 
-# Warnings are errors here: -Wall without -Wno-fatal.
-lint-verilator:
-	$(VERILATOR) --lint-only -Wall -Irtl -f $(RTL_F) --top-module ddr_cmd_monitor
-	$(VERILATOR) --lint-only -Wall -Irtl -f $(RTL_F) --top-module ddr_cmd_monitor $(SMALL_SET)
-	$(VERILATOR) --lint-only -Wall --timing -Irtl -f $(RTL_F) $(SVA_SRCS) --top-module ddr_cmd_monitor
-	@for tb in $(UNIT_BENCHES); do \
+lint-%:
+	@test -n "$(prefix.$*)" || { echo "unknown block $*"; exit 1; }
+	@test -n "$(call units_of,$*)" || { echo "no unit bench in tests/$*/unit"; exit 1; }
+	$(VERILATOR) --lint-only -Wall -Irtl -f rtl/$*.f --top-module $*
+	$(VERILATOR) --lint-only -Wall -Irtl -f rtl/$*.f --top-module $* $(small.$*)
+	$(VERILATOR) --lint-only -Wall --timing -Irtl -f rtl/$*.f $(call sva_of,$*) --top-module $*
+	@for tb in $(call units_of,$*); do \
 	  echo "lint $$tb"; \
-	  $(VERILATOR) --lint-only -Wall --timing -Irtl $(RTL_SRCS) $(SVA_SRCS) tests/unit/$$tb.sv \
-	    --top-module $$tb || exit 1; \
+	  $(VERILATOR) --lint-only -Wall --timing -Irtl $(call rtl_of,$*) $(call sva_of,$*) \
+	    tests/$*/unit/$$tb.sv --top-module $$tb || exit 1; \
 	done
-	$(VERILATOR) --lint-only -Wall --timing -Irtl -Itests/top -f $(RTL_F) $(SVA_SRCS) $(TOP_SRCS) --top-module tb_top
+	$(VERILATOR) --lint-only -Wall --timing -Irtl -Itests/$*/top -f rtl/$*.f $(call sva_of,$*) \
+	  -f tests/$*/top/bench.f --top-module tb_$*
+	slang -Irtl -f rtl/$*.f --top $* -Wextra --error-limit=50 -Werror
+	slang -Irtl -f rtl/$*.f --top $* $(small.$*) -Wextra -Werror
+	@for tb in $(call units_of,$*); do \
+	  echo "slang $$tb"; \
+	  slang -Irtl $(call rtl_of,$*) $(call sva_of,$*) tests/$*/unit/$$tb.sv --top $$tb -Werror || exit 1; \
+	done
+	slang -Irtl -Itests/$*/top -f rtl/$*.f $(call sva_of,$*) -f tests/$*/top/bench.f --top tb_$* -Werror
+
+# The monitor's one-expression proof properties, each with its unit.
+lint-formal:
 	@for props in $(FORMAL_PROPS); do \
 	  unit=$$(basename $$props _props.sv); echo "lint $$props"; \
 	  $(VERILATOR) --lint-only -Wall --timing -Irtl rtl/$$unit.v rtl/dcm_sync_2ff.v $$props \
 	    --top-module $$unit || exit 1; \
-	done
-
-lint-slang:
-	slang -Irtl -f $(RTL_F) --top ddr_cmd_monitor -Wextra --error-limit=50 -Werror
-	slang -Irtl -f $(RTL_F) --top ddr_cmd_monitor $(SMALL_SET) -Wextra -Werror
-	@for tb in $(UNIT_BENCHES); do \
-	  echo "slang $$tb"; \
-	  slang -Irtl $(RTL_SRCS) $(SVA_SRCS) tests/unit/$$tb.sv --top $$tb -Werror || exit 1; \
-	done
-	slang -Irtl -Itests/top -f $(RTL_F) $(SVA_SRCS) $(TOP_SRCS) --top tb_top -Werror
-	@for props in $(FORMAL_PROPS); do \
-	  unit=$$(basename $$props _props.sv); echo "slang $$props"; \
 	  slang -Irtl rtl/$$unit.v rtl/dcm_sync_2ff.v $$props --top $$unit -Werror || exit 1; \
 	done
 
 # --verify takes one file at a time; any file that would change fails lint.
+FORMAT_FILES = $(sort $(foreach b,$(BLOCKS),$(call rtl_of,$(b)) $(wildcard rtl/$(prefix.$(b))_defs.vh) \
+                 $(call sva_of,$(b)) $(wildcard tests/$(b)/unit/*.sv tests/$(b)/top/*.sv tests/$(b)/top/*.svh)) \
+                 $(FORMAL_PROPS))
 lint-format:
-	@bad=0; for f in $(RTL_SRCS) rtl/dcm_defs.vh $(SVA_SRCS) $(FORMAL_PROPS) $(wildcard tests/unit/*.sv) $(TOP_DEPS); do \
+	@bad=0; for f in $(FORMAT_FILES); do \
 	  verible-verilog-format --verify $$f >/dev/null 2>&1 || { echo "not formatted: $$f"; bad=1; }; \
 	done; exit $$bad
 
 # ---------------------------------------------------------------- test
-# Builds every unit bench and the top-level bench (both parameter sets), runs
-# the lists in tests/cases/ and prints one "N passed, N failed" line.
+# Builds every unit bench and top-level bench of each block (both parameter
+# sets), runs the lists in tests/cases/<block>/ and prints "N passed, N failed".
 test:
-	BUILD=$(BUILD) JOBS=$(JOBS) VERILATOR=$(VERILATOR) bash tests/run_tests.sh
+	BLOCKS="$(foreach b,$(BLOCKS),$(b):$(prefix.$(b)))" BUILD=$(BUILD) JOBS=$(JOBS) VERILATOR=$(VERILATOR) bash tests/run_tests.sh
 
 # ---------------------------------------------------------------- elab
 # Yosys through read_slang at both parameter sets: no latch, no combinational
 # loop, no undriven or multiply driven net (check -assert fails on any).
-ELAB_CHECK := hierarchy -check -top ddr_cmd_monitor; proc; flatten; opt_clean; \
-              check -assert; select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr; \
-              stat
-elab:
+elab_check = hierarchy -check -top $(1); proc; flatten; opt_clean; check -assert; \
+             select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr; stat
+elab: $(addprefix elab-,$(BLOCKS))
+elab-%:
 	mkdir -p $(BUILD)
-	yosys -q -l $(BUILD)/elab-default.log -p 'read_slang -Irtl -f $(RTL_F); $(ELAB_CHECK)'
-	yosys -q -l $(BUILD)/elab-small.log -p 'read_slang -Irtl -f $(RTL_F) -G BANKS=8 -G PEND_DEPTH=4; $(ELAB_CHECK)'
-	@grep -h -E 'Number of cells|cells$$' $(BUILD)/elab-default.log | tail -n 1
+	yosys -q -l $(BUILD)/elab-$*-default.log -p 'read_slang -Irtl -f rtl/$*.f; $(call elab_check,$*)'
+	yosys -q -l $(BUILD)/elab-$*-small.log \
+	  -p 'read_slang -Irtl -f rtl/$*.f $(subst -G,-G ,$(small.$*)); $(call elab_check,$*)'
+	@grep -h -E 'cells$$' $(BUILD)/elab-$*-default.log | tail -n 1 | sed 's/^/$*: /'
 
 # ---------------------------------------------------------------- coverage, formal, mutants
 coverage:
-	BUILD=$(BUILD) JOBS=$(JOBS) bash tests/coverage.sh
+	BLOCKS="$(foreach b,$(CLOSED_BLOCKS),$(b):$(prefix.$(b)))" BUILD=$(BUILD) JOBS=$(JOBS) bash tests/coverage.sh
 
 formal:
 	BUILD=$(BUILD) bash sva/formal/run.sh
@@ -86,12 +104,14 @@ mutants:
 	BUILD=$(BUILD) JOBS=$(JOBS) bash tests/mutants.sh
 
 # ---------------------------------------------------------------- pnr
-# Release only (not per landing): the stock OpenROAD flow on IHP SG13G2.
+# Release only (not per landing): the stock OpenROAD flow on IHP SG13G2 for
+# one block, BLOCK=<name>, into $(BUILD)/pnr-<block>.
 pnr:
-	mkdir -p $(BUILD)/pnr
-	$(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/config.mk \
-	  DESIGN_HOME=$(CURDIR) NUM_CORES=$(JOBS) WORK_HOME=$(CURDIR)/$(BUILD)/pnr
-	bash flow/report_summary.sh $(BUILD)/pnr
+	mkdir -p $(BUILD)/pnr-$(BLOCK)
+	$(MAKE) -C $(BUILD)/pnr-$(BLOCK) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/flow/$(BLOCK)/config.mk DESIGN_HOME=$(CURDIR) NUM_CORES=$(JOBS) \
+	  WORK_HOME=$(CURDIR)/$(BUILD)/pnr-$(BLOCK)
+	bash flow/report_summary.sh $(BUILD)/pnr-$(BLOCK)
 
 clean:
 	rm -rf $(BUILD)

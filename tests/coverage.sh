@@ -8,7 +8,7 @@ LINE_TARGET=90
 BRANCH_TARGET=90
 COV_BUILD=$BUILD/linecov
 OUT=$COV_BUILD/report
-EXCLUSIONS=tests/cases/coverage_exclusions.txt
+EXCLUSIONS=tests/cases/ddr_cmd_monitor/coverage_exclusions.txt
 rm -rf "$COV_BUILD/coverage" "$OUT"
 mkdir -p "$OUT"
 

@@ -1,14 +1,15 @@
 #!/usr/bin/env bash
-# Plants each fault of tests/cases/mutants.tsv in its own copy of rtl/ under
+# Plants each fault of tests/cases/ddr_cmd_monitor/mutants.tsv in its own copy of rtl/ under
 # $BUILD/mutants/<id>/, builds the one run named for it against that copy and
 # runs it. Killed means the run failed by its own checks, its assertions or its
 # cycle watchdog; a build error, a crash or a time-out is an error, not a kill.
 set -uo pipefail
 export BUILD=${BUILD:-build} VERILATOR=${VERILATOR:-verilator}
 JOBS=${JOBS:-$(nproc)}
-TABLE=${MUTANTS_TABLE:-tests/cases/mutants.tsv}
+CASES=tests/cases/ddr_cmd_monitor BENCH=tests/ddr_cmd_monitor
+TABLE=${MUTANTS_TABLE:-$CASES/mutants.tsv}
 OUT=$(realpath -m "$BUILD/mutants")
-export OUT VL_FLAGS
+export OUT VL_FLAGS CASES BENCH
 # The shared simulation flags, without coverage collection; each mutant adds its own RTL copy.
 # shellcheck source=tests/sim_flags.sh
 source tests/sim_flags.sh
@@ -21,12 +22,12 @@ build_and_run() {
   mkdir -p "$dir"
   sed -e "s|^+incdir+rtl|+incdir+$root|" -e "s|^rtl/|$root/|" rtl/ddr_cmd_monitor.f >"$dir/rtl.f"
   if [ "${words[0]}" = top ]; then
-    top=tb_top seed=${words[2]} plus="+test=${words[1]}"
+    top=tb_ddr_cmd_monitor seed=${words[2]} plus="+test=${words[1]}"
     [ "${words[3]}" = small ] && params=+define+DCM_SMALL
-    srcs="-f $dir/rtl.f sva/*.sv tests/top/dcm_tb_if.sv tests/top/dcm_tb_pkg.sv tests/top/tb_top.sv"
+    srcs="-I$BENCH/top -f $dir/rtl.f sva/dcm_*_checker.sv -f $BENCH/top/bench.f"
   else
     top=${words[0]} seed=${words[1]} params="${words[*]:2}"
-    srcs="$(grep '\.v$' "$dir/rtl.f" | tr '\n' ' ') sva/*.sv tests/unit/$top.sv"
+    srcs="$(grep '\.v$' "$dir/rtl.f" | tr '\n' ' ') sva/dcm_*_checker.sv $BENCH/unit/$top.sv"
   fi
   # shellcheck disable=SC2086
   if ! $VERILATOR $VL_FLAGS -I"$root" -Mdir "$dir/obj" --top-module "$top" $params $srcs \
@@ -92,9 +93,9 @@ while IFS=$'\t' read -r id file line old new test verdict; do
   # The named run must be one of the run lists.
   read -r -a words <<<"$test"
   if [ "${words[0]}" = top ]; then
-    grep -qx "${words[1]} ${words[2]} ${words[3]}" tests/cases/top_tests.txt || { echo "row $id: no run '$test'"; bad=1; }
+    grep -qx "${words[1]} ${words[2]} ${words[3]}" $CASES/top_tests.txt || { echo "row $id: no run '$test'"; bad=1; }
   else
-    grep -qx "$test" tests/cases/unit_tests.txt || { echo "row $id: no run '$test'"; bad=1; }
+    grep -qx "$test" $CASES/unit_tests.txt || { echo "row $id: no run '$test'"; bad=1; }
   fi
   case $verdict in
     killed) to_run+=("$id") ;;

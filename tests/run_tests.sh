@@ -1,14 +1,15 @@
 #!/usr/bin/env bash
-# Builds and runs the benches listed in tests/cases/unit_tests.txt and
-# tests/cases/top_tests.txt, in parallel, and prints one "N passed, N failed"
-# line. A failing run named in the README's known-issues list is reported as
-# known and does not fail the suite; any other failure, crash or time-out does.
+# Builds and runs, for each block of $BLOCKS, the benches listed in
+# tests/cases/<block>/unit_tests.txt and top_tests.txt, in parallel, and prints
+# one "N passed, N failed" line. A failing run named in the README's
+# known-issues list is reported as known and does not fail the suite; any other
+# failure, crash, time-out or missing list does.
 set -uo pipefail
 export BUILD=${BUILD:-build} VERILATOR=${VERILATOR:-verilator}
 JOBS=${JOBS:-$(nproc)}
-export RTL_SRCS SVA_SRCS VL_FLAGS
-RTL_SRCS=$(grep '\.v$' rtl/ddr_cmd_monitor.f | tr '\n' ' ')
-SVA_SRCS=$(ls sva/*.sv | tr '\n' ' ')
+# Each entry "<block>:<prefix>"; the prefix names the small-set define <PREFIX>_SMALL.
+BLOCKS=${BLOCKS:-ddr_cmd_monitor:dcm}
+export VL_FLAGS
 # Random initial state in every build, assertions on, user coverage collected;
 # VL_EXTRA adds flags (make coverage adds line and branch coverage).
 # shellcheck source=tests/sim_flags.sh
@@ -16,17 +17,19 @@ source tests/sim_flags.sh
 VL_FLAGS="$VL_BASE_FLAGS --coverage-user -Irtl ${VL_EXTRA:-}"
 mkdir -p "$BUILD/logs"
 
-# One build per bench and parameter variant: "<dir> <top> <extra flags...>".
+# One build per bench and parameter variant: "<block> <dir> <top> <extra flags...>".
+# A block's checkers are sva/<unit>_checker.sv of the units in its file list.
 build_one() {
-  local dir=$1 top=$2
-  shift 2
-  local srcs
-  mkdir -p "$BUILD/$dir"
-  if [ "$top" = tb_top ]; then
-    srcs="-f rtl/ddr_cmd_monitor.f $SVA_SRCS tests/top/dcm_tb_if.sv tests/top/dcm_tb_pkg.sv tests/top/tb_top.sv"
+  local block=$1 dir=$2 top=$3 rtl sva srcs
+  shift 3
+  rtl=$(grep '\.v$' "rtl/$block.f" | tr '\n' ' ')
+  sva=$(for f in $rtl; do f=${f#rtl/}; [ -f "sva/${f%.v}_checker.sv" ] && echo "sva/${f%.v}_checker.sv"; done | tr '\n' ' ')
+  if [ "$top" = "tb_$block" ]; then
+    srcs="-Itests/$block/top -f rtl/$block.f $sva -f tests/$block/top/bench.f"
   else
-    srcs="$RTL_SRCS $SVA_SRCS tests/unit/$top.sv"
+    srcs="$rtl $sva tests/$block/unit/$top.sv"
   fi
+  mkdir -p "$BUILD/$dir"
   # shellcheck disable=SC2086
   if $VERILATOR $VL_FLAGS -Mdir "$BUILD/$dir" --top-module "$top" "$@" $srcs \
     >"$BUILD/logs/build-${dir//\//-}.log" 2>&1; then
@@ -60,20 +63,28 @@ run_one() {
 }
 export -f build_one run_one
 
-builds=() runs=()
-while read -r bench seed rest; do
-  [ -z "${bench:-}" ] || [ "${bench:0:1}" = "#" ] && continue
-  suffix=$(echo "$rest" | tr -c 'A-Za-z0-9\n' '_' | tr -d '\n')
-  dir="unit/$bench${suffix:+_$suffix}"
-  builds+=("$dir $bench${rest:+ $rest}")
-  runs+=("${bench}${suffix:+_$suffix}:$seed $dir $bench $seed")
-done <tests/cases/unit_tests.txt
-while read -r test seed set; do
-  [ -z "${test:-}" ] || [ "${test:0:1}" = "#" ] && continue
-  if [ "$set" = small ]; then define=+define+DCM_SMALL; else define=; fi
-  builds+=("top-$set tb_top${define:+ $define}")
-  runs+=("top:$test:$set:$seed top-$set tb_top $seed +test=$test")
-done <tests/cases/top_tests.txt
+# Run names: "<block>:<bench>[_<overrides>]:<seed>" and "<block>:top:<test>:<set>:<seed>".
+builds=() runs=() missing=0
+for entry in $BLOCKS; do
+  block=${entry%%:*} prefix=${entry#*:}
+  cases=tests/cases/$block
+  for list in "$cases/unit_tests.txt" "$cases/top_tests.txt" "rtl/$block.f"; do
+    [ -s "$list" ] || { echo "MISSING $list"; missing=1; }
+  done
+  [ -s "$cases/unit_tests.txt" ] && while read -r bench seed rest; do
+    [ -z "${bench:-}" ] || [ "${bench:0:1}" = "#" ] && continue
+    suffix=$(echo "$rest" | tr -c 'A-Za-z0-9\n' '_' | tr -d '\n')
+    dir="$block/unit/$bench${suffix:+_$suffix}"
+    builds+=("$block $dir $bench${rest:+ $rest}")
+    runs+=("$block:${bench}${suffix:+_$suffix}:$seed $dir $bench $seed")
+  done <"$cases/unit_tests.txt"
+  [ -s "$cases/top_tests.txt" ] && while read -r test seed set; do
+    [ -z "${test:-}" ] || [ "${test:0:1}" = "#" ] && continue
+    if [ "$set" = small ]; then flag=+define+${prefix^^}_SMALL; else flag=; fi
+    builds+=("$block $block/top-$set tb_$block${flag:+ $flag}")
+    runs+=("$block:top:$test:$set:$seed $block/top-$set tb_$block $seed +test=$test")
+  done <"$cases/top_tests.txt"
+done
 
 # No line may end in a blank: xargs -L would join it with the next one.
 printf '%s\n' "${builds[@]}" | sort -u | xargs -P "$((JOBS / 2 > 0 ? JOBS / 2 : 1))" -L 1 bash -c 'build_one "$@"' _
@@ -94,4 +105,4 @@ while read -r verdict name; do
   fi
 done <<<"$results"
 echo "$passed passed, $failed failed ($known_failed known failures listed in README.md)"
-[ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]
+[ "$failed" -eq 0 ] && [ "$passed" -gt 0 ] && [ "$missing" -eq 0 ]

@@ -1,5 +1,5 @@
 // Parameter set of the top-level bench: the defaults, or the small set when
-// built with +define+DCM_SMALL. Shared by tb_top and the bench package.
+// built with +define+DCM_SMALL. Shared by tb_ddr_cmd_monitor and the bench package.
 `ifdef DCM_SMALL
 localparam int TB_BANKS = 8;
 localparam int TB_PEND_DEPTH = 4;

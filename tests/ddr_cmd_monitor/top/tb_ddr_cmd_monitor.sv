@@ -1,7 +1,7 @@
 // Top-level bench of ddr_cmd_monitor: clock, pin interface, the design, a
 // fault-injection hook into its bank table, and the test named by
 // +test=<name>, seeded by +seed=<N>.
-module tb_top;
+module tb_ddr_cmd_monitor;
   import dcm_tb_pkg::*;
 
   localparam int CLK_HALF = 5;  // a 10-unit period stands for 10 ns, 100 MHz

@@ -3,9 +3,9 @@ export DESIGN_NAME     = ddr_cmd_monitor
 export DESIGN_NICKNAME = ddr_cmd_monitor
 export PLATFORM        = ihp-sg13g2
 
-export VERILOG_FILES = $(sort $(wildcard $(DESIGN_HOME)/rtl/*.v))
+export VERILOG_FILES = $(addprefix $(DESIGN_HOME)/,$(shell grep '\.v$$' $(DESIGN_HOME)/rtl/ddr_cmd_monitor.f))
 export VERILOG_INCLUDE_DIRS = $(DESIGN_HOME)/rtl
-export SDC_FILE      = $(DESIGN_HOME)/flow/constraint.sdc
+export SDC_FILE      = $(DESIGN_HOME)/flow/ddr_cmd_monitor/constraint.sdc
 
 # slang front end reads the Verilog-2005 sources as written; -noabc keeps the
 # counters' adders from collapsing into slow ripple chains.

@@ -8,7 +8,7 @@
 /* verilator lint_off DECLFILENAME */
 /* verilator lint_off UNUSEDSIGNAL */
 
-// Fault injection: the test names a bank and raises the event; tb_top forces
+// Fault injection: the test names a bank and raises the event; tb_ddr_cmd_monitor forces
 // that bank CLOSED in the bank table for one cycle.
 int tst_fault_bank = 0;
 event tst_fault_req;

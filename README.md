@@ -15,7 +15,7 @@ Parameters: `BANKS=16`, `ROW_W=16`, `COL_W=10`, `PEND_DEPTH=8`, `TS_W=16`,
 Targets: one command per clock at 100 MHz on IHP SG13G2; a transaction report
 within 2 cycles of its last data beat.
 
-The specification is `doc/specification.rst`: pins, command truth table, mode
+The specification is `doc/ddr_cmd_monitor.rst`: pins, command truth table, mode
 register, legality table, order of effects, framing, queue, report, status.
 
 ## Layout
@@ -25,11 +25,11 @@ register, legality table, order of effects, framing, queue, report, status.
 | `rtl/` | the units, the constants header `dcm_defs.vh`, the top `ddr_cmd_monitor.v`, file list `ddr_cmd_monitor.f` |
 | `sva/` | one bound SystemVerilog checker per unit (each file ends with its `bind`) |
 | `sva/formal/` | SymbiYosys jobs and their one-expression property files, `run.sh` |
-| `tests/unit/` | self-checking unit benches, one per unit |
-| `tests/top/` | class-based top-level bench: stimulus, independent reference model, scoreboard, coverage, tests |
+| `tests/<block>/unit/` | self-checking unit benches, one per unit |
+| `tests/<block>/top/` | class-based top-level bench `tb_<block>` (sources in `bench.f`): stimulus, independent reference model, scoreboard, coverage, tests |
 | `tests/` | `run_tests.sh` (make test), `coverage.sh`, `mutants.sh` |
-| `tests/cases/` | run lists `unit_tests.txt`, `top_tests.txt` (bench or test, seed, parameter set), `mutants.tsv`, `coverage_exclusions.txt` |
-| `flow/` | OpenROAD flow settings, SDC, report reader |
+| `tests/cases/<block>/` | run lists `unit_tests.txt`, `top_tests.txt` (bench or test, seed, parameter set), `mutants.tsv`, `coverage_exclusions.txt` |
+| `flow/<block>/` | OpenROAD flow settings and SDC of a block; `flow/report_summary.sh` reads the reports |
 | `doc/` | specification (reStructuredText) |
 
 ## Build and test
@@ -79,9 +79,9 @@ assertions on. A run passes only when it exits 0 and prints `TEST PASSED`.
   coverage; merged, 100 % of the RTL's line points (71 of 71) and branch points
   (140 of 140), and every cover point of the benches and checkers hit (71 of
   71), against targets of 90 %, 90 % and all. No exclusion is needed; the
-  exclusions file `tests/cases/coverage_exclusions.txt` takes one per line
+  exclusions file `tests/cases/ddr_cmd_monitor/coverage_exclusions.txt` takes one per line
   with its reason.
-- `make mutants`: 30 deliberate one-line faults (`tests/cases/mutants.tsv`,
+- `make mutants`: 30 deliberate one-line faults (`tests/cases/ddr_cmd_monitor/mutants.tsv`,
   lines drawn once with `shuf`, 15 in control logic and 15 in the data path),
   each planted in a copy of `rtl/` and run against the test named in the table
   after that test has passed on the real RTL: 30 killed, none waived.
@@ -120,7 +120,7 @@ assertions on. A run passes only when it exits 0 and prints `TEST PASSED`.
 | router DRC | none | clean | `make pnr` flow (`5_route_drc.rpt` empty) |
 
 The flow figures come from one run of the stock OpenROAD flow with
-`flow/config.mk` and `flow/constraint.sdc`, the settings `make pnr` uses, on a
+`flow/ddr_cmd_monitor/config.mk` and `flow/ddr_cmd_monitor/constraint.sdc`, the settings `make pnr` uses, on a
 copy of `rtl/` taken before the last comment-only edits; `make pnr` itself has
 not been run on main. The flow reports 95 max-fanout warnings (no slew or
 capacitance violation).
