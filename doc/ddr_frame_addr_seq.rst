@@ -288,10 +288,13 @@ C3    ``frame_len`` is not a multiple of its burst's beats
       (``frame_len[code-1:0] != 0``)
 C4    ``base + frame_len > 2**ADDR_W`` (the region runs past the address space)
 C5    its region overlaps another enabled stream's region, whatever the
-      directions: ``base_s < end_t && base_t < end_s``
+      directions: both lengths non-zero and
+      ``base_s < end_t && base_t < end_s``
 ====  ==================================================================
 
-Both streams of an overlapping pair fail. A failing stream is flagged on
+Both streams of an overlapping pair fail. A stream failing C1, C3 or C4 still
+takes part in C5 with its region as configured; an empty region (C2) overlaps
+nothing. A failing stream is flagged on
 ``stream_cfg_err`` and claims nothing: transfers in its region are not judged.
 A CONFIG event is raised once per check cycle in which at least one enabled
 stream fails; an apply with every stream disabled raises nothing and judges
