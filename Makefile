@@ -115,3 +115,16 @@ pnr:
 
 clean:
 	rm -rf $(BUILD)
+
+# ---------------------------------------------------------------- synth, netlist-test, xstart
+# synth: the stock flow for one block, BLOCK=<name>, as far as its first timing
+# report after synthesis (floorplan), in $(BUILD)/synth-<block>; prints the cell
+# count and the worst setup slack at the slow corner. Fails if the flow fails or a
+# figure cannot be read.
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(BUILD)/synth-$(BLOCK)
+	$(MAKE) -C $(BUILD)/synth-$(BLOCK) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/flow/$(BLOCK)/config.mk DESIGN_HOME=$(CURDIR) NUM_CORES=$(JOBS) \
+	  WORK_HOME=$(abspath $(BUILD)/synth-$(BLOCK)) 2_1_floorplan
+	bash flow/report_summary.sh --synth $(BUILD)/synth-$(BLOCK)
