@@ -1,0 +1,89 @@
+// dcs_cmd_in_checker: the command flags against the decoded kind, bound into
+// every dcs_cmd_in. Each flag is its kind, at most one flag per cycle, no
+// command during device reset, and no unknown flag from known pins.
+module dcs_cmd_in_checker #(
+    parameter int BA_W  = 4,
+    parameter int ROW_W = 16
+) (
+    input logic             clk,
+    input logic             s_ddr_reset_n,
+    input logic             s_ddr_cs_n,
+    input logic             s_ddr_ras_n,
+    input logic             s_ddr_cas_n,
+    input logic             s_ddr_we_n,
+    input logic [ BA_W-1:0] s_ddr_ba,
+    input logic [ROW_W-1:0] s_ddr_addr,
+    input logic             dev_reset,
+    input logic [      3:0] cmd_kind,
+    input logic [ BA_W-1:0] cmd_bank,
+    input logic             cmd_any,
+    input logic             cmd_act,
+    input logic             cmd_rd,
+    input logic             cmd_wr,
+    input logic             cmd_pre,
+    input logic             cmd_pall,
+    input logic             cmd_ref,
+    input logic             cmd_mrw
+);
+
+  `include "dcm_defs.vh"
+
+  // Checker-only flop: the S0 registers hold pins from the second edge on.
+  /* verilator lint_off PROCASSINIT */
+  logic past_valid_reg = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  always_ff @(posedge clk) past_valid_reg <= 1'b1;
+
+  logic [6:0] kind_flags;
+  assign kind_flags = {cmd_mrw, cmd_ref, cmd_pall, cmd_pre, cmd_wr, cmd_rd, cmd_act};
+
+  a_flags_follow_kind :
+  assert property (@(posedge clk) disable iff (!past_valid_reg)
+      (cmd_act == (cmd_kind == CMD_ACTIVATE)) && (cmd_rd == (cmd_kind == CMD_READ))
+      && (cmd_wr == (cmd_kind == CMD_WRITE)) && (cmd_pre == (cmd_kind == CMD_PRECHARGE))
+      && (cmd_pall == (cmd_kind == CMD_PRECHARGE_ALL)) && (cmd_ref == (cmd_kind == CMD_REFRESH))
+      && (cmd_mrw == (cmd_kind == CMD_MODE_WRITE)))
+  else $error("dcs_cmd_in: flags %b do not match kind %0d", kind_flags, cmd_kind);
+
+  a_any_is_command :
+  assert property (@(posedge clk) disable iff (!past_valid_reg)
+      cmd_any == !((cmd_kind == CMD_DESELECT) || (cmd_kind == CMD_NOP)))
+  else $error("dcs_cmd_in: cmd_any %b for kind %0d", cmd_any, cmd_kind);
+
+  a_one_flag :
+  assert property (@(posedge clk) disable iff (!past_valid_reg) $onehot0(kind_flags))
+  else $error("dcs_cmd_in: several command flags %b", kind_flags);
+
+  a_flag_is_command :
+  assert property (@(posedge clk) disable iff (!past_valid_reg) (|kind_flags) |-> cmd_any)
+  else $error("dcs_cmd_in: a command flag without cmd_any");
+
+  a_no_command_in_reset :
+  assert property (@(posedge clk) disable iff (!past_valid_reg) dev_reset |-> !cmd_any)
+  else $error("dcs_cmd_in: command kind %0d during device reset", cmd_kind);
+
+  a_bank_from_pins :
+  assert property (@(posedge clk) disable iff (!past_valid_reg) cmd_bank == $past(s_ddr_ba))
+  else $error("dcs_cmd_in: cmd_bank %0d is not the ba sampled at the last edge", cmd_bank);
+
+  // Meaningful in a four-state simulator or on a netlist; Verilator is
+  // two-state and cannot produce an unknown value here.
+  a_outputs_known :
+  assert property (@(posedge clk) disable iff (!past_valid_reg) !$isunknown(
+      $past({s_ddr_reset_n, s_ddr_cs_n, s_ddr_ras_n, s_ddr_cas_n, s_ddr_we_n, s_ddr_ba, s_ddr_addr})
+  ) |-> !$isunknown(
+      {dev_reset, cmd_kind, cmd_any, kind_flags}
+  ))
+  else $error("dcs_cmd_in: unknown command flag from known pins");
+
+  c_reserved :
+  cover property (@(posedge clk) disable iff (!past_valid_reg) cmd_kind == CMD_RESERVED);
+  c_pall :
+  cover property (@(posedge clk) disable iff (!past_valid_reg) cmd_pall);
+
+endmodule
+
+bind dcs_cmd_in dcs_cmd_in_checker #(
+    .BA_W (BA_W),
+    .ROW_W(ROW_W)
+) u_dcs_cmd_in_checker (.*);
