@@ -1,0 +1,31 @@
+// Shared constants of ddr_refresh_auditor: error classes, fine-granularity
+// modes and fixed field widths. Included inside the body of every dra unit;
+// command kinds and bank states are the monitor's, from dcm_defs.vh.
+
+`include "dcm_defs.vh"
+
+// Each unit uses a few of these constants; the rest are unused there by design.
+/* verilator lint_off UNUSEDPARAM */
+
+// Error classes: bit index in err_pulse / err_sticky and first_err_class code.
+// In one cycle the lowest code wins the first-error capture.
+localparam DRA_ERR_CLASSES = 4;
+localparam DRA_ERR_CLASS_W = 2;
+localparam DRA_ERR_OVERDUE = 0;
+localparam DRA_ERR_EXCESS = 1;
+localparam DRA_ERR_BANK_OPEN = 2;
+localparam DRA_ERR_CONFIG = 3;
+
+// Fine-granularity mode codes on cfg_fgr_mode; the code is also the shift
+// that divides the interval and multiplies both limits.
+localparam DRA_FGR_W = 2;
+localparam DRA_FGR_1X = 2'd0;
+localparam DRA_FGR_2X = 2'd1;
+localparam DRA_FGR_4X = 2'd2;
+localparam DRA_FGR_RESERVED = 2'd3;
+localparam DRA_SHIFT_W = 2;
+
+// Postponement and pull-in limits, in 1x refreshes.
+localparam DRA_LIMIT_W = 4;
+localparam DRA_LIMIT_MAX = 4'd8;
+/* verilator lint_on UNUSEDPARAM */
