@@ -1,0 +1,150 @@
+// dfs_tap_checker: bound assertions on the tap. The tapped stream holds its
+// offer until taken; a transfer is registered exactly when valid and ready were
+// high; the address map and the flags follow the registered fields.
+module dfs_tap_checker #(
+    parameter BA_W   = 4,
+    parameter ROW_W  = 16,
+    parameter COL_W  = 10,
+    parameter TS_W   = 16,
+    parameter ADDR_W = 30
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              s_txn_valid,
+    input logic              s_txn_ready,
+    input logic              s_txn_outcome,
+    input logic [       3:0] s_txn_reason,
+    input logic              s_txn_dir,
+    input logic [  BA_W-1:0] s_txn_bank,
+    input logic [ ROW_W-1:0] s_txn_row,
+    input logic [       1:0] s_txn_row_flag,
+    input logic [ COL_W-1:0] s_txn_col,
+    input logic [       2:0] s_txn_burst_len,
+    input logic [       1:0] s_txn_burst_flag,
+    input logic [  TS_W-1:0] s_txn_issue_ts,
+    input logic [  TS_W-1:0] s_txn_end_ts,
+    input logic              cfg_map,
+    input logic              tap_valid,
+    input logic              tap_outcome,
+    input logic              tap_dir,
+    input logic [ADDR_W-1:0] tap_addr,
+    input logic              tap_placed,
+    input logic              tap_burst_known,
+    input logic [       2:0] tap_burst_len,
+    input logic [  TS_W-1:0] tap_issue_ts,
+    input logic [  TS_W-1:0] tap_end_ts
+);
+
+  `include "dfs_defs.vh"
+
+  localparam FIELDS_W = 1 + 4 + 1 + BA_W + ROW_W + 2 + COL_W + 3 + 2 + 2 * TS_W;
+
+  wire [FIELDS_W-1:0] fields = {
+    s_txn_outcome,
+    s_txn_reason,
+    s_txn_dir,
+    s_txn_bank,
+    s_txn_row,
+    s_txn_row_flag,
+    s_txn_col,
+    s_txn_burst_len,
+    s_txn_burst_flag,
+    s_txn_issue_ts,
+    s_txn_end_ts
+  };
+
+  // Values at the previous edge.
+  logic past_rst_n;
+  logic past_valid;
+  logic past_ready;
+  logic [FIELDS_W-1:0] past_fields;
+  logic past_outcome;
+  logic past_dir;
+  logic [BA_W-1:0] past_bank;
+  logic [ROW_W-1:0] past_row;
+  logic [1:0] past_row_flag;
+  logic [COL_W-1:0] past_col;
+  logic [2:0] past_burst_len;
+  logic [1:0] past_burst_flag;
+  logic [TS_W-1:0] past_issue_ts;
+  logic [TS_W-1:0] past_end_ts;
+
+  always_ff @(posedge clk) begin
+    past_rst_n      <= rst_n;
+    past_valid      <= s_txn_valid;
+    past_ready      <= s_txn_ready;
+    past_fields     <= fields;
+    past_outcome    <= s_txn_outcome;
+    past_dir        <= s_txn_dir;
+    past_bank       <= s_txn_bank;
+    past_row        <= s_txn_row;
+    past_row_flag   <= s_txn_row_flag;
+    past_col        <= s_txn_col;
+    past_burst_len  <= s_txn_burst_len;
+    past_burst_flag <= s_txn_burst_flag;
+    past_issue_ts   <= s_txn_issue_ts;
+    past_end_ts     <= s_txn_end_ts;
+  end
+
+  wire [ADDR_W-1:0] expect_addr = (cfg_map == MAP_BANK_ROW_COL) ? {past_bank, past_row, past_col}
+      : {past_row, past_bank, past_col};
+  wire expect_known = ((past_burst_flag == RES_KNOWN) || (past_burst_flag == RES_CONFIG))
+      && (past_burst_len >= BL_MIN) && (past_burst_len <= BL_MAX);
+
+  // The tapped stream's own handshake: an offer not taken stays, unchanged.
+  a_offer_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_rst_n && past_valid && !past_ready |-> s_txn_valid && (fields == past_fields))
+  else $error("dfs_tap: tapped offer withdrawn or changed before it was taken");
+
+  a_transfer_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_rst_n |-> tap_valid == (past_valid && past_ready))
+  else $error("dfs_tap: tap_valid %b, valid %b ready %b", tap_valid, past_valid, past_ready);
+
+  a_empty_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !past_rst_n |-> !tap_valid)
+  else $error("dfs_tap: a transfer registered during reset");
+
+  a_fields_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_rst_n |-> (tap_outcome == past_outcome) && (tap_dir == past_dir)
+          && (tap_burst_len == past_burst_len) && (tap_issue_ts == past_issue_ts)
+          && (tap_end_ts == past_end_ts))
+  else $error("dfs_tap: registered fields differ from the sampled ones");
+
+  a_address_map :
+  assert property (@(posedge clk) disable iff (!rst_n) past_rst_n |-> tap_addr == expect_addr)
+  else $error("dfs_tap: address %h, map %b gives %h", tap_addr, cfg_map, expect_addr);
+
+  a_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_rst_n |-> (tap_placed == (past_row_flag == RES_KNOWN))
+          && (tap_burst_known == expect_known))
+  else
+    $error(
+        "dfs_tap: placed %b burst_known %b disagree with the flags", tap_placed, tap_burst_known
+    );
+
+  c_transfer :
+  cover property (@(posedge clk) disable iff (!rst_n) tap_valid);
+  c_offer_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) s_txn_valid && !s_txn_ready);
+
+  // Meaningful in a four-state simulator or on a netlist; Verilator is
+  // two-state and cannot produce an unknown value here.
+  a_outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) past_rst_n |-> !$isunknown(
+      {tap_valid, tap_outcome, tap_dir, tap_addr, tap_placed, tap_burst_known, tap_burst_len}
+  ))
+  else $error("dfs_tap: unknown value on a control output after reset");
+
+endmodule
+
+bind dfs_tap dfs_tap_checker #(
+    .BA_W  (BA_W),
+    .ROW_W (ROW_W),
+    .COL_W (COL_W),
+    .TS_W  (TS_W),
+    .ADDR_W(ADDR_W)
+) u_dfs_tap_checker (.*);
