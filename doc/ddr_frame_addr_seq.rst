@@ -498,8 +498,8 @@ port                   dir   width          meaning
 ``cfg_err``            out   S              registered
 ``applied``            out   1              registered
 ``config_evt``         out   1              comb: ``check_now`` and an enabled stream fails
-``config_stream``      out   3              comb: lowest failing stream (0 if none)
-``config_base``        out   ADDR_W         comb: its registered base (0 if none)
+``config_stream``      out   3              comb: lowest failing stream; 0 unless ``config_evt``
+``config_base``        out   ADDR_W         comb: its registered base; 0 unless ``config_evt``
 =====================  ====  =============  ================================================
 
 *dfs_region_match* ``#(STREAMS, ADDR_W, TS_W)``
