@@ -73,16 +73,16 @@ are sampled.
 the edge that ends it. A column command in pin cycle *p* with latency *L* has
 its first data cycle in pin cycle *p+L*.
 
-*Monitor reset* ``rst_n``: synchronous, active low. Hold it low for at least 8
-cycles with the configuration pins steady, so that the synchronizer and the
-stability filter hold the pin word (they are not reset: they are a pipeline
-that refills itself). At every edge with ``rst_n`` low: every bank UNKNOWN,
-every slot FREE, counters, pulses, sticky flags and the first-error capture
-cleared, the time stamp 0, the blind counter loaded, the report output
-register empty, and the mode taken from the accepted configuration word
-(CONFIG) if it is valid, else UNKNOWN. Releasing ``rst_n`` in the middle of
-traffic is the late attach: the first pin cycle the monitor acts on is the one
-sampled at the last edge with ``rst_n`` low.
+*Monitor reset* ``rst_n``: synchronous, active low; one cycle is enough and
+the configuration pins need not be steady. At every edge with ``rst_n`` low:
+every bank UNKNOWN, every slot FREE, counters, pulses, sticky flags and the
+first-error capture cleared, the time stamp 0, the blind counter loaded, the
+report output register empty, the mode UNKNOWN, the stability filter and the
+applied configuration word set to the invalid word, ``cfg_change_pending``
+low. The configuration pins are taken afterwards by the normal rule ("After a
+monitor reset", in "Mode state"). Releasing ``rst_n`` in the middle of traffic
+is the late attach: the first pin cycle the monitor acts on is the one sampled
+at the last edge with ``rst_n`` low.
 
 *Observed device reset* ``s_ddr_reset_n`` is a pin like the others, not a
 reset of the monitor (see "Order of effects").
@@ -303,21 +303,30 @@ The mode in force is ``(res, burst code, read lat, write lat)``. Whenever
 ``res`` is UNKNOWN the three fields are 0.
 
 Configuration path. ``{cfg_valid, cfg_burst_len, cfg_read_lat,
-cfg_write_lat}`` passes through ``dcm_sync_2ff`` (two flops per bit). The
-synchronized word is normalised (an invalid word becomes all zeros) and then
-filtered: ``prev <= word`` every edge, and ``accepted <= word`` at an edge where
+cfg_write_lat}`` passes through ``dcm_sync_2ff`` (two flops per bit, not
+reset: they refill from the pins at every edge, and a reset would add a path
+into a flop that may be metastable). The synchronized word is normalised: an
+invalid word becomes all zeros, the *invalid word*. It is then filtered:
+``prev <= word`` every edge, and ``accepted <= word`` at an edge where
 ``word == prev``. A word is therefore accepted only after it has been
 identical on two consecutive cycles; a multi-bit change caught mid-skew never
-is. None of these flops is reset.
+is. ``prev`` and ``accepted`` are control state, reset to the invalid word. In
+the first cycle after a monitor reset the synchronizer still holds a sample
+taken before the last reset edge (a power-up value if the clock had not run
+before it), so the filter sees the invalid word in that cycle: only pin
+samples taken from the last reset edge on are ever accepted.
 
 The monitor keeps ``applied``, the last accepted word it acted on. A *pending
 request* exists while ``accepted != applied``; ``cfg_change_pending`` is a flop
-equal to that comparison at every edge, monitor reset included. Per edge, first rule that applies:
+equal to that comparison at every edge (low after a monitor reset, where both
+are the invalid word). Per edge, first rule that applies:
 
 ==========================================  =================================================================
 event                                       effect
 ==========================================  =================================================================
-``rst_n`` low, or device reset (step 1)     mode = accepted word (CONFIG) if valid, else UNKNOWN;
+``rst_n`` low                               mode UNKNOWN; ``prev``, ``accepted`` and ``applied`` = invalid
+                                            word
+device reset (step 1)                       mode = accepted word (CONFIG) if valid, else UNKNOWN;
                                             ``applied = accepted``
 legal MODE_WRITE to register 0 (step 3)     mode = its fields, KNOWN; ``applied = accepted``: the pending
                                             request is discarded
@@ -334,6 +343,39 @@ If the queue never drains the request waits; that is the specified behaviour,
 not a hang. Each slot snapshots the mode at allocation, so a change never
 re-frames a transaction in flight. Rows have no configuration path: a row flag
 is never CONFIG.
+
+*After a monitor reset.* Cycle 0 is the last cycle with ``rst_n`` low on the
+pins; cycle *c* (1, 2, ...) follows it, with stamp *c-1*. Let *k* >= 1 be the
+first cycle whose configuration pins, normalised, equal those of cycle *k-1*,
+and *W* that word; with steady pins *k* = 1. Pins before cycle 0 are never
+seen, so a change during reset only matters from cycle 0 on, and a change at
+or after cycle 0 only makes *k* later. With no mode write and no device reset
+meanwhile:
+
+=============  ==========================  ===============  ==================  ======================
+cycle          filter's word (pins of)     ``accepted``     mode outputs        ``cfg_change_pending``
+=============  ==========================  ===============  ==================  ======================
+1              invalid word (masked)       invalid          UNKNOWN, fields 0   0
+2 to *k+2*     cycle *c-2*                 invalid          UNKNOWN, fields 0   0
+*k+3*          cycle *k+1*                 *W*              UNKNOWN, fields 0   1 if *W* is valid
+*k+4* on       cycle *c-2*                 *W* or later     CONFIG, *W*         0 until the pins
+                                                                                change again
+=============  ==========================  ===============  ==================  ======================
+
+*W* is accepted at the edge ending cycle *k+2* and, since no slot can be LIVE
+while the mode is UNKNOWN, applied at the edge ending cycle *k+3* by the
+normal rule. At the earliest (steady pins) the mode is UNKNOWN in cycles 1 to
+4, ``cfg_change_pending`` is high in cycle 4 and the mode is CONFIG from cycle
+5. If *W* is the invalid word nothing is pending and the mode stays UNKNOWN
+until a legal mode write. The blind counter is loaded while the mode is
+UNKNOWN, so with *W* valid it holds 23 in cycle *k+4* and reaches 0 in cycle *k+27*: unowned
+strobes are counted as unjudged in cycles 1 to *k+26* and judged from cycle
+*k+27* (28 at the earliest). A legal mode write acted on in a cycle up to
+*k+2* makes the mode KNOWN with ``applied`` still the invalid word, so *W*
+then waits as a pending request and is applied (CONFIG) in the first cycle
+that ends with no slot LIVE; one from cycle *k+3* on discards the request, as
+any mode write does. A device reset before cycle *k+3* takes the invalid
+word (mode UNKNOWN) and *W* follows as above.
 
 Data framing
 ============
@@ -372,9 +414,9 @@ reset, the mode is not UNKNOWN and the blind counter is 0. The blind counter is
 loaded with 23 (the longest latency, 15, plus the longest data phase, 8) at
 every edge with ``rst_n`` low, device reset or the mode UNKNOWN at the start of
 the cycle, and otherwise counts down to 0. So strobes are not judged while the
-mode is UNKNOWN, for 23 cycles after it leaves UNKNOWN, for 23 cycles after a
-monitor reset (data of commands issued before a late attach) and after a
-device reset. During device reset, every cycle with a strobe high counts as
+mode is UNKNOWN (as it is after every monitor reset, so data of commands
+issued before a late attach is not judged), for 23 cycles after it leaves
+UNKNOWN and for 23 cycles after a device reset. During device reset, every cycle with a strobe high counts as
 unjudged.
 
 Pending queue
