@@ -549,7 +549,6 @@ port                   dir  width       meaning
 ``clk``                in   1
 ``s_ddr_*``            in               the seven command pins, as at the top
 ``dev_reset``          out  1           S0 ``s_ddr_reset_n`` low
-``cmd_kind``           out  4           decoded kind (DESELECT during device reset)
 ``cmd_bank``           out  BA_W        S0 ``ba``
 ``cmd_act``            out  1           kind ACTIVATE
 ``cmd_pre``            out  1           kind PRECHARGE

@@ -60,7 +60,6 @@ module ddr_refresh_auditor #(
 
   // Decoded command (S0 outputs, S1 inputs).
   wire                   dev_reset;
-  wire [      CMD_W-1:0] cmd_kind;
   wire [       BA_W-1:0] cmd_bank;
   wire                   cmd_act;
   wire                   cmd_pre;
@@ -102,7 +101,6 @@ module ddr_refresh_auditor #(
       .s_ddr_ba     (s_ddr_ba),
       .s_ddr_addr   (s_ddr_addr),
       .dev_reset    (dev_reset),
-      .cmd_kind     (cmd_kind),
       .cmd_bank     (cmd_bank),
       .cmd_act      (cmd_act),
       .cmd_pre      (cmd_pre),
