@@ -12,11 +12,11 @@ ALL_BLOCKS := ddr_cmd_monitor
 prefix.ddr_cmd_monitor     := dcm
 small.ddr_cmd_monitor      := -GBANKS=8 -GPEND_DEPTH=4
 prefix.ddr_cmd_spacing     := dcs
-small.ddr_cmd_spacing      := -GBANKS=8 -GFIFO_DEPTH=2
+small.ddr_cmd_spacing      := -GBANKS=8 -GVIOL_DEPTH=2
 prefix.ddr_refresh_auditor := dra
-small.ddr_refresh_auditor  := -GBANKS=8
+small.ddr_refresh_auditor  := -GBANKS=4 -GINTERVAL_W=14 -GTS_W=8 -GCNT_W=4
 prefix.ddr_frame_addr_seq  := dfs
-small.ddr_frame_addr_seq   := -GSTREAMS=2
+small.ddr_frame_addr_seq  := -GSTREAMS=2 -GBANKS=8
 BLOCKS ?= $(ALL_BLOCKS)
 # Blocks past their first closure: coverage, formal and mutants run on these.
 CLOSED_BLOCKS := ddr_cmd_monitor
@@ -128,3 +128,45 @@ synth:
 	  DESIGN_CONFIG=$(CURDIR)/flow/$(BLOCK)/config.mk DESIGN_HOME=$(CURDIR) NUM_CORES=$(JOBS) \
 	  WORK_HOME=$(abspath $(BUILD)/synth-$(BLOCK)) 2_1_floorplan
 	bash flow/report_summary.sh --synth $(BUILD)/synth-$(BLOCK)
+
+# netlist-test: the monitor's synthesized netlist from a make pnr work folder
+# (PNR_WORK), with the PDK's cells read from Liberty and flattened by Yosys, runs
+# one default-set top-level test of the run list in Verilator through the pin
+# wrapper in tests/ddr_cmd_monitor/netlist/. The checkers are not built: they bind
+# to units that the flat netlist lacks. Fails on a missing netlist, cell model or
+# synthesis report, a cell count that differs from the report, a test not in the
+# run list, or a run without TEST PASSED.
+PNR_WORK     ?= $(BUILD)/pnr-ddr_cmd_monitor
+PNR_RESULTS   = $(PNR_WORK)/results/ihp-sg13g2/ddr_cmd_monitor/base
+STDCELL       = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
+NETLIST_TEST ?= random_mixed
+NETLIST_SEED ?= 1
+NL_BUILD      = $(BUILD)/netlist-test
+# Liberty cells as modules (hierarchy -check fails on a cell with no model), the
+# top's cell count for the report check, then flat, checked and renamed.
+nl_gates_script = read_liberty -ignore_miss_func $(STDCELL)/lib/sg13g2_stdcell_typ_1p20V_25C.lib; \
+  read_verilog $(PNR_RESULTS)/1_2_yosys.v; hierarchy -check -top ddr_cmd_monitor; \
+  tee -q -o $(NL_BUILD)/cells.txt stat ddr_cmd_monitor; flatten; hierarchy -top ddr_cmd_monitor; \
+  check -assert; rename ddr_cmd_monitor ddr_cmd_monitor_gates; write_verilog -noattr $(NL_BUILD)/gates.v
+.PHONY: netlist-test xstart
+netlist-test:
+	@test -s $(PNR_RESULTS)/1_2_yosys.v || { echo "TEST FAILED: no netlist $(PNR_RESULTS)/1_2_yosys.v"; exit 1; }
+	@grep -qx '$(NETLIST_TEST) $(NETLIST_SEED) default' tests/cases/ddr_cmd_monitor/top_tests.txt || \
+	  { echo "TEST FAILED: '$(NETLIST_TEST) $(NETLIST_SEED) default' is not in the run list"; exit 1; }
+	rm -rf $(NL_BUILD) && mkdir -p $(NL_BUILD)
+	TMPDIR=/tmp yosys -q -l $(NL_BUILD)/gates.log -p '$(nl_gates_script)'
+	@report=$$(find $(PNR_WORK)/reports -name synth_stat.txt | head -n 1); \
+	  flow=$$(awk '/cells$$/ { print $$1; exit }' "$$report" 2>/dev/null); \
+	  read=$$(awk '/ submodules$$/ { print $$1; exit }' $(NL_BUILD)/cells.txt); \
+	  echo "netlist cells: $$read; synthesis report: $${flow:-missing}"; \
+	  [ -n "$$flow" ] && [ "$$flow" = "$$read" ] || { echo "TEST FAILED: cell count differs from the report"; exit 1; }
+	source tests/sim_flags.sh && $(VERILATOR) $$VL_BASE_FLAGS -Wno-DECLFILENAME -Werror-PINMISSING \
+	  -Mdir $(NL_BUILD)/obj --top-module tb_ddr_cmd_monitor -Itests/ddr_cmd_monitor/top \
+	  $(NL_BUILD)/gates.v -f tests/ddr_cmd_monitor/top/bench.f tests/ddr_cmd_monitor/netlist/ddr_cmd_monitor.sv \
+	  > $(NL_BUILD)/build.log 2>&1 || { tail -n 20 $(NL_BUILD)/build.log; echo "TEST FAILED: build"; exit 1; }
+	cd $(NL_BUILD)/obj && timeout 600 ./Vtb_ddr_cmd_monitor +verilator+rand+reset+2 \
+	  +verilator+seed+$(NETLIST_SEED) +seed=$(NETLIST_SEED) +test=$(NETLIST_TEST) > ../run.log 2>&1; \
+	  echo "exit=$$?" >> ../run.log
+	@tail -n 4 $(NL_BUILD)/run.log
+	@grep -qx 'exit=0' $(NL_BUILD)/run.log && grep -q '^TEST PASSED' $(NL_BUILD)/run.log && \
+	  ! grep -q 'TEST FAILED' $(NL_BUILD)/run.log
