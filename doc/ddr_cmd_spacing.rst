@@ -277,10 +277,14 @@ otherwise                   each age of an event of this cycle's command becomes
                             witnessed bit unchanged
 ==========================  ==============================================================
 
-Events: ACTIVATE b sets b's ACTIVATE age and pushes the ACTIVATE history (the
-four ages shift by one, the oldest drops, the newest is 1; the other-bank age
-takes the previous last-ACTIVATE age if its bank differs from b, else keeps
-counting; the last bank becomes b). PRECHARGE b sets b's PRECHARGE age;
+Events: ACTIVATE b sets b's ACTIVATE age and pushes the ACTIVATE history. With
+``h0`` (the last ACTIVATE) to ``h3`` the four history ages before the edge and
+``+1`` the saturating step, the history after the edge is ``(1, h0+1, h1+1,
+h2+1)`` with the witnessed bits moving along (the newest witnessed, ``h3``
+dropped); the other-bank age becomes ``h0+1`` with ``h0``'s witnessed bit if
+the last bank differs from b, else its own ``+1``; the last bank becomes b.
+Without an ACTIVATE every history age and the other-bank age step ``+1`` and
+the last bank holds. PRECHARGE b sets b's PRECHARGE age;
 PRECHARGE_ALL sets every bank's. READ b sets b's READ age, the global READ and
 column ages and the last-READ bank; WRITE likewise. REFRESH and MODE_WRITE set
 their global ages. RESERVED, DESELECT and NOP set none.
