@@ -30,6 +30,8 @@ module dcm_mode_state (
   localparam CFG_RL_LSB = CFG_WL_LSB + LAT_W;
   localparam CFG_BL_LSB = CFG_RL_LSB + LAT_W;
   localparam CFG_VALID_BIT = CFG_BL_LSB + BL_W;
+  // The normalised invalid word: what the filter and the applied word reset to.
+  localparam [CFG_W-1:0] CFG_INVALID = {CFG_W{1'b0}};
 
   wire [CFG_W-1:0] cfg_async;
   wire [CFG_W-1:0] cfg_sync;
@@ -48,11 +50,11 @@ module dcm_mode_state (
   wire [LAT_W-1:0] cfg_mode_rl;
   wire [LAT_W-1:0] cfg_mode_wl;
 
-  // Stability filter; not reset, like the synchronizer in front of it.
+  // Control state. The stability filter is reset, unlike the synchronizer in
+  // front of it, so the mode after reset never depends on power-up values.
+  reg              sync_stale_reg;
   reg  [CFG_W-1:0] cfg_prev_reg;
   reg  [CFG_W-1:0] cfg_accepted_reg;
-
-  // Control state.
   reg  [CFG_W-1:0] cfg_applied_reg;
   reg  [CFG_W-1:0] cfg_applied_next;
   reg  [RES_W-1:0] mode_res_reg;
@@ -65,7 +67,6 @@ module dcm_mode_state (
   reg  [LAT_W-1:0] mode_wl_next;
   reg              cfg_pending_reg;
   wire             cfg_pending_next;
-  wire             cfg_pending_rst;
 
   assign cfg_async = {cfg_valid, cfg_burst_len, cfg_read_lat, cfg_write_lat};
 
@@ -79,7 +80,10 @@ module dcm_mode_state (
   );
 
   // Normalise: a word with a reserved field counts as cfg_valid low, and every
-  // invalid word is all zeros, so that two invalid words never differ.
+  // invalid word is all zeros, so that two invalid words never differ. In the
+  // first cycle after a monitor reset the synchronizer still holds a sample
+  // from before the reset edge (a power-up value if the clock had not run), so
+  // the filter sees the invalid word instead.
   assign sync_bl = cfg_sync[CFG_BL_LSB+:BL_W];
   assign sync_rl = cfg_sync[CFG_RL_LSB+:LAT_W];
   assign sync_wl = cfg_sync[CFG_WL_LSB+:LAT_W];
@@ -88,18 +92,11 @@ module dcm_mode_state (
                       && (sync_bl <= BL_MAX)
                       && (sync_rl >= RL_MIN)
                       && (sync_wl >= WL_MIN);
-  assign cfg_word = sync_legal ? cfg_sync : {CFG_W{1'b0}};
+  assign cfg_word = (sync_legal && !sync_stale_reg) ? cfg_sync : CFG_INVALID;
 
   // A word is accepted only after two identical synchronized samples, so a
   // multi-bit change caught mid-skew is never taken.
   assign cfg_accepted_next = (cfg_word == cfg_prev_reg) ? cfg_word : cfg_accepted_reg;
-
-  // These flops are not reset: they are a pipeline that refills itself from the
-  // pins, and the monitor reset is held long enough for it to do so.
-  always @(posedge clk) begin
-    cfg_prev_reg     <= cfg_word;
-    cfg_accepted_reg <= cfg_accepted_next;
-  end
 
   // The request is judged on the registered words, so a word accepted at this
   // edge is acted on from the next cycle.
@@ -159,25 +156,30 @@ module dcm_mode_state (
   end
 
   assign cfg_pending_next = (cfg_accepted_next != cfg_applied_next);
-  // During monitor reset applied follows accepted, so only a word accepted at
-  // this very edge can leave a request pending.
-  assign cfg_pending_rst  = (cfg_accepted_next != cfg_accepted_reg);
 
+  // After reset the mode is UNKNOWN until the filter accepts a word, which is
+  // then applied by the rules above like any other pin change.
   always @(posedge clk) begin
     if (!rst_n) begin
-      cfg_applied_reg <= cfg_accepted_reg;
-      mode_res_reg    <= cfg_mode_res;
-      mode_bl_reg     <= cfg_mode_bl;
-      mode_rl_reg     <= cfg_mode_rl;
-      mode_wl_reg     <= cfg_mode_wl;
-      cfg_pending_reg <= cfg_pending_rst;
+      sync_stale_reg   <= 1'b1;
+      cfg_prev_reg     <= CFG_INVALID;
+      cfg_accepted_reg <= CFG_INVALID;
+      cfg_applied_reg  <= CFG_INVALID;
+      mode_res_reg     <= RES_UNKNOWN;
+      mode_bl_reg      <= BL_NONE;
+      mode_rl_reg      <= {LAT_W{1'b0}};
+      mode_wl_reg      <= {LAT_W{1'b0}};
+      cfg_pending_reg  <= 1'b0;
     end else begin
-      cfg_applied_reg <= cfg_applied_next;
-      mode_res_reg    <= mode_res_next;
-      mode_bl_reg     <= mode_bl_next;
-      mode_rl_reg     <= mode_rl_next;
-      mode_wl_reg     <= mode_wl_next;
-      cfg_pending_reg <= cfg_pending_next;
+      sync_stale_reg   <= 1'b0;
+      cfg_prev_reg     <= cfg_word;
+      cfg_accepted_reg <= cfg_accepted_next;
+      cfg_applied_reg  <= cfg_applied_next;
+      mode_res_reg     <= mode_res_next;
+      mode_bl_reg      <= mode_bl_next;
+      mode_rl_reg      <= mode_rl_next;
+      mode_wl_reg      <= mode_wl_next;
+      cfg_pending_reg  <= cfg_pending_next;
     end
   end
 

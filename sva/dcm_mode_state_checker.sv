@@ -16,6 +16,7 @@ module dcm_mode_state_checker (
     input logic [ 3:0] mode_rl,
     input logic [ 3:0] mode_wl,
     input logic        cfg_change_pending,
+    input logic        sync_stale_reg,
     input logic [11:0] cfg_word,
     input logic [11:0] cfg_prev_reg,
     input logic [11:0] cfg_accepted_reg,
@@ -31,25 +32,17 @@ module dcm_mode_state_checker (
   localparam int CFG_VALID_BIT = CFG_BL_LSB + BL_W;
   localparam logic [1:0] RES_ILLEGAL = 2'd3;
 
-  // Consecutive reset edges after which every flop of the unit holds a value
-  // derived from the pins: two synchronizer stages, the previous word, the
-  // accepted word, then the applied word and the mode.
-  localparam logic [3:0] RESET_FILL = 4'd5;
+  localparam logic [11:0] CFG_INVALID = 12'd0;
 
-  // Checker-only flops start from a known value so that nothing is judged
-  // before the first reset; they are never synthesized.
+  // Checker-only flop, known from the start so that nothing is judged before
+  // the first reset edge (every control flop of the unit is reset at it); it
+  // is never synthesized.
   /* verilator lint_off PROCASSINIT */
-  logic [3:0] reset_edges_reg = '0;
-  logic       armed_reg = 1'b0;
+  logic armed_reg = 1'b0;
   /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      if (reset_edges_reg < RESET_FILL) reset_edges_reg <= reset_edges_reg + 4'd1;
-      if (reset_edges_reg >= RESET_FILL - 4'd1) armed_reg <= 1'b1;
-    end else begin
-      reset_edges_reg <= '0;
-    end
+    if (!rst_n) armed_reg <= 1'b1;
   end
 
   logic accepted_valid;
@@ -104,9 +97,18 @@ module dcm_mode_state_checker (
   assert property (p_word_normalised)
   else $error("normalised configuration word is neither valid nor all zeros");
 
+  // The sample that was in the synchronizer before the reset edge never
+  // reaches the filter.
+  property p_stale_masked;
+    @(posedge clk) disable iff (!armed_reg) sync_stale_reg |-> (cfg_word == CFG_INVALID);
+  endproperty
+  a_stale_masked :
+  assert property (p_stale_masked)
+  else $error("the first cycle after reset passed a synchronizer sample to the filter");
+
   property p_filter_takes_stable;
     @(posedge clk) disable iff (!armed_reg)
-      (cfg_word == cfg_prev_reg) |=> (cfg_accepted_reg == $past(
+      (rst_n && (cfg_word == cfg_prev_reg)) |=> (cfg_accepted_reg == $past(
         cfg_word
     ));
   endproperty
@@ -115,7 +117,7 @@ module dcm_mode_state_checker (
   else $error("a word stable for two cycles was not accepted");
 
   property p_filter_holds_changing;
-    @(posedge clk) disable iff (!armed_reg) (cfg_word != cfg_prev_reg) |=> $stable(
+    @(posedge clk) disable iff (!armed_reg) (rst_n && (cfg_word != cfg_prev_reg)) |=> $stable(
         cfg_accepted_reg
     );
   endproperty
@@ -123,8 +125,26 @@ module dcm_mode_state_checker (
   assert property (p_filter_holds_changing)
   else $error("accepted word changed while the synchronized word was not stable");
 
-  property p_reset_takes_config;
-    @(posedge clk) disable iff (!armed_reg) (!rst_n || dev_reset) |=> (cfg_applied_reg == $past(
+  // Monitor reset: nothing of the pins survives it, so the mode after reset
+  // never depends on power-up values; the pins are taken afterwards.
+  property p_reset_unknown;
+    @(posedge clk) disable iff (!armed_reg) !rst_n |=> (mode_res == RES_UNKNOWN) && mode_fields_zero
+      && !cfg_change_pending && sync_stale_reg && (cfg_prev_reg == CFG_INVALID)
+      && (cfg_accepted_reg == CFG_INVALID) && (cfg_applied_reg == CFG_INVALID);
+  endproperty
+  a_reset_unknown :
+  assert property (p_reset_unknown)
+  else $error("monitor reset did not leave the mode UNKNOWN with the filter at the invalid word");
+
+  property p_stale_one_cycle;
+    @(posedge clk) disable iff (!armed_reg) rst_n |=> !sync_stale_reg;
+  endproperty
+  a_stale_one_cycle :
+  assert property (p_stale_one_cycle)
+  else $error("the synchronizer sample was masked beyond the first cycle after reset");
+
+  property p_dev_reset_takes_config;
+    @(posedge clk) disable iff (!armed_reg) (rst_n && dev_reset) |=> (cfg_applied_reg == $past(
         cfg_accepted_reg
     )) && (mode_res == ($past(
         accepted_valid
@@ -134,9 +154,9 @@ module dcm_mode_state_checker (
         cfg_accepted_reg[CFG_VALID_BIT-1:0]
     )));
   endproperty
-  a_reset_takes_config :
-  assert property (p_reset_takes_config)
-  else $error("reset or device reset did not take the mode from the accepted word");
+  a_dev_reset_takes_config :
+  assert property (p_dev_reset_takes_config)
+  else $error("device reset did not take the mode from the accepted word");
 
   property p_mr0_write_known;
     @(posedge clk) disable iff (!armed_reg)
