@@ -1,0 +1,166 @@
+// dra_debt_bounds: the least and the greatest refresh debt counted on the
+// auditor's timer. Moves both by each tick and REFRESH, judges OVERDUE and
+// EXCESS at the ends that prove them, narrows and clamps to the limits, and
+// rescales to the new mode at an apply.
+module dra_debt_bounds #(
+    parameter DEBT_W = 7
+) (
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              tracking,
+    input  wire              dev_reset,
+    input  wire              tick,
+    input  wire              cmd_ref,
+    input  wire              cfg_apply,
+    input  wire              new_valid,
+    input  wire [       1:0] new_shift,
+    input  wire [DEBT_W-1:0] new_d_hi,
+    input  wire [DEBT_W-1:0] new_d_lo,
+    input  wire [       1:0] cur_shift,
+    input  wire [DEBT_W-1:0] cur_lim_hi,
+    input  wire [DEBT_W-1:0] cur_lim_lo,
+    output wire [DEBT_W-1:0] debt_lo,
+    output wire [DEBT_W-1:0] debt_hi,
+    output wire              debt_exact,
+    output wire [DEBT_W-1:0] lo_raw,
+    output wire [DEBT_W-1:0] hi_raw,
+    output wire              overdue_evt,
+    output wire              excess_evt
+);
+
+  `include "dra_defs.vh"
+
+  // A rescale multiplies by up to 4 before the clamp to the new range.
+  localparam WIDE_W = DEBT_W + 2;
+  localparam signed [DEBT_W-1:0] DEBT_ZERO = {DEBT_W{1'b0}};
+  localparam signed [DEBT_W-1:0] DEBT_ONE = {{(DEBT_W - 1) {1'b0}}, 1'b1};
+  localparam signed [DEBT_W-1:0] DEBT_MINUS_ONE = {DEBT_W{1'b1}};
+  localparam signed [WIDE_W-1:0] WIDE_ONE = {{(WIDE_W - 1) {1'b0}}, 1'b1};
+  localparam signed [WIDE_W-1:0] WIDE_THREE = {{(WIDE_W - 2) {1'b0}}, 2'b11};
+
+  reg signed  [DEBT_W-1:0] lo_reg;
+  reg signed  [DEBT_W-1:0] hi_reg;
+  reg                      exact_reg;
+  reg signed  [DEBT_W-1:0] lo_next;
+  reg signed  [DEBT_W-1:0] hi_next;
+  wire                     tracking_next;
+
+  wire signed [DEBT_W-1:0] lim_hi;
+  wire signed [DEBT_W-1:0] lim_lo;
+  wire signed [DEBT_W-1:0] delta;
+  wire signed [DEBT_W-1:0] lo_moved;
+  wire signed [DEBT_W-1:0] hi_moved;
+  wire                     overdue;
+  wire                     excess;
+  reg signed  [DEBT_W-1:0] lo_judged;
+  reg signed  [DEBT_W-1:0] hi_judged;
+
+  // Rescale at an apply: controller debt range, shifted to the new mode.
+  wire signed [WIDE_W-1:0] new_lo_wide;
+  wire signed [WIDE_W-1:0] new_hi_wide;
+  wire signed [WIDE_W-1:0] ctrl_lo_wide;
+  wire signed [WIDE_W-1:0] ctrl_hi_wide;
+  wire                     scale_up;
+  wire        [       1:0] scale_by;
+  wire signed [WIDE_W-1:0] ceil_add;
+  wire signed [WIDE_W-1:0] hi_ceil_base;
+  wire signed [WIDE_W-1:0] lo_scaled;
+  wire signed [WIDE_W-1:0] hi_scaled;
+  // Clamped to the new range, so the top two bits are only sign copies.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [WIDE_W-1:0] lo_rescaled;
+  wire signed [WIDE_W-1:0] hi_rescaled;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign lim_hi = cur_lim_hi;
+  assign lim_lo = cur_lim_lo;
+
+  // A tick and a REFRESH in the same cycle cancel.
+  assign delta = (tick && !cmd_ref) ? DEBT_ONE : (cmd_ref && !tick) ? DEBT_MINUS_ONE : DEBT_ZERO;
+  assign lo_moved = tracking ? lo_reg + delta : DEBT_ZERO;
+  assign hi_moved = tracking ? hi_reg + delta : DEBT_ZERO;
+
+  // Only a violation that holds at both ends is provable: the least count
+  // above the lagging limit, or the greatest below the pull-in limit.
+  assign overdue = tracking && (lo_moved > lim_hi);
+  assign excess = tracking && cmd_ref && (hi_moved < lim_lo);
+
+  // After a report both bounds sit at the crossed limit so the next interval
+  // is judged afresh; otherwise a bound beyond a limit is narrowed to it.
+  always @* begin
+    if (overdue) begin
+      lo_judged = lim_hi;
+      hi_judged = lim_hi;
+    end else if (excess) begin
+      lo_judged = lim_lo;
+      hi_judged = lim_lo;
+    end else begin
+      lo_judged = (lo_moved < lim_lo) ? lim_lo : lo_moved;
+      hi_judged = (hi_moved > lim_hi) ? lim_hi : hi_moved;
+    end
+  end
+
+  // The controller's debt lies in [lo - 1, hi]; floor the low end and ceil
+  // the high end when going to a coarser mode, so the range never shrinks.
+  assign new_lo_wide = {{2{new_d_lo[DEBT_W-1]}}, new_d_lo};
+  assign new_hi_wide = {{2{new_d_hi[DEBT_W-1]}}, new_d_hi};
+  assign ctrl_lo_wide = {{2{lo_judged[DEBT_W-1]}}, lo_judged} - WIDE_ONE;
+  assign ctrl_hi_wide = {{2{hi_judged[DEBT_W-1]}}, hi_judged};
+  assign scale_up = (new_shift >= cur_shift);
+  assign scale_by = scale_up ? (new_shift - cur_shift) : (cur_shift - new_shift);
+  assign ceil_add = (scale_by == 2'd2) ? WIDE_THREE : (scale_by == 2'd1) ? WIDE_ONE : {WIDE_W{1'b0}};
+  assign hi_ceil_base = ctrl_hi_wide + ceil_add;
+  assign lo_scaled = scale_up ? (ctrl_lo_wide <<< scale_by) : (ctrl_lo_wide >>> scale_by);
+  assign hi_scaled = scale_up ? (ctrl_hi_wide <<< scale_by) : (hi_ceil_base >>> scale_by);
+  assign lo_rescaled = (lo_scaled < new_lo_wide) ? new_lo_wide
+                     : (lo_scaled > new_hi_wide) ? new_hi_wide : lo_scaled;
+  assign hi_rescaled = (hi_scaled < new_lo_wide) ? new_lo_wide
+                     : (hi_scaled > new_hi_wide) ? new_hi_wide : hi_scaled;
+
+  // Device reset makes the debt exact; an apply restarts from the full range
+  // when nothing was tracked before.
+  always @* begin
+    if (dev_reset) begin
+      lo_next = DEBT_ZERO;
+      hi_next = DEBT_ZERO;
+    end else if (cfg_apply && !new_valid) begin
+      lo_next = DEBT_ZERO;
+      hi_next = DEBT_ZERO;
+    end else if (cfg_apply && !tracking) begin
+      lo_next = new_d_lo;
+      hi_next = new_d_hi;
+    end else if (cfg_apply) begin
+      lo_next = lo_rescaled[DEBT_W-1:0];
+      hi_next = hi_rescaled[DEBT_W-1:0];
+    end else if (tracking) begin
+      lo_next = lo_judged;
+      hi_next = hi_judged;
+    end else begin
+      lo_next = DEBT_ZERO;
+      hi_next = DEBT_ZERO;
+    end
+  end
+
+  assign tracking_next = cfg_apply ? new_valid : tracking;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lo_reg    <= DEBT_ZERO;
+      hi_reg    <= DEBT_ZERO;
+      exact_reg <= 1'b0;
+    end else begin
+      lo_reg    <= lo_next;
+      hi_reg    <= hi_next;
+      exact_reg <= tracking_next && (lo_next == hi_next);
+    end
+  end
+
+  assign debt_lo     = lo_reg;
+  assign debt_hi     = hi_reg;
+  assign debt_exact  = exact_reg;
+  assign lo_raw      = lo_moved;
+  assign hi_raw      = hi_moved;
+  assign overdue_evt = overdue;
+  assign excess_evt  = excess;
+
+endmodule

@@ -1,0 +1,236 @@
+// dra_debt_bounds_checker: the least bound never above the greatest, both in
+// their declared range, a violation only when it holds at both ends (and
+// never hidden when it does), narrowing, clamping and the apply rescale
+// recomputed here in integer arithmetic from the specification's rules.
+module dra_debt_bounds_checker #(
+    parameter int DEBT_W = 7
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              tracking,
+    input logic              dev_reset,
+    input logic              tick,
+    input logic              cmd_ref,
+    input logic              cfg_apply,
+    input logic              new_valid,
+    input logic [       1:0] new_shift,
+    input logic [DEBT_W-1:0] new_d_hi,
+    input logic [DEBT_W-1:0] new_d_lo,
+    input logic [       1:0] cur_shift,
+    input logic [DEBT_W-1:0] cur_lim_hi,
+    input logic [DEBT_W-1:0] cur_lim_lo,
+    input logic [DEBT_W-1:0] debt_lo,
+    input logic [DEBT_W-1:0] debt_hi,
+    input logic              debt_exact,
+    input logic [DEBT_W-1:0] lo_raw,
+    input logic [DEBT_W-1:0] hi_raw,
+    input logic              overdue_evt,
+    input logic              excess_evt
+);
+
+  // Every value as a plain integer, so the arithmetic below cannot wrap.
+  int lo, hi, lim_hi, lim_lo, raw_lo, raw_hi, delta;
+  int judged_lo, judged_hi, rescaled_lo, rescaled_hi, d_hi, d_lo;
+  logic expect_overdue, expect_excess;
+
+  function automatic int floor_div(int value, int divisor);
+    return (value >= 0) ? value / divisor : -((-value + divisor - 1) / divisor);
+  endfunction
+
+  function automatic int clamp(int value, int low, int high);
+    return (value < low) ? low : (value > high) ? high : value;
+  endfunction
+
+  always_comb begin
+    lo = int'($signed(debt_lo));
+    hi = int'($signed(debt_hi));
+    lim_hi = int'($signed(cur_lim_hi));
+    lim_lo = int'($signed(cur_lim_lo));
+    d_hi = int'($signed(new_d_hi));
+    d_lo = int'($signed(new_d_lo));
+    delta = int'(tick) - int'(cmd_ref);
+    raw_lo = tracking ? lo + delta : 0;
+    raw_hi = tracking ? hi + delta : 0;
+    expect_overdue = tracking && (raw_lo > lim_hi);
+    expect_excess = tracking && cmd_ref && (raw_hi < lim_lo);
+    if (expect_overdue) begin
+      judged_lo = lim_hi;
+      judged_hi = lim_hi;
+    end else if (expect_excess) begin
+      judged_lo = lim_lo;
+      judged_hi = lim_lo;
+    end else begin
+      judged_lo = (raw_lo < lim_lo) ? lim_lo : raw_lo;
+      judged_hi = (raw_hi > lim_hi) ? lim_hi : raw_hi;
+    end
+    // The controller's debt lies in [lo - 1, hi]; scale it to the new mode.
+    if (new_shift >= cur_shift) begin
+      rescaled_lo = (judged_lo - 1) * (1 << (new_shift - cur_shift));
+      rescaled_hi = judged_hi * (1 << (new_shift - cur_shift));
+    end else begin
+      rescaled_lo = floor_div(judged_lo - 1, 1 << (cur_shift - new_shift));
+      rescaled_hi = -floor_div(-judged_hi, 1 << (cur_shift - new_shift));
+    end
+    rescaled_lo = clamp(rescaled_lo, d_lo, d_hi);
+    rescaled_hi = clamp(rescaled_hi, d_lo, d_hi);
+  end
+
+  logic past_rst_n, past_tracking, past_dev_reset, past_apply, past_new_valid;
+  int past_judged_lo, past_judged_hi, past_rescaled_lo, past_rescaled_hi, past_lo, past_hi;
+  int past_d_lo, past_d_hi;
+
+  always_ff @(posedge clk) begin
+    past_rst_n       <= rst_n;
+    past_tracking    <= tracking;
+    past_dev_reset   <= dev_reset;
+    past_apply       <= cfg_apply;
+    past_new_valid   <= new_valid;
+    past_judged_lo   <= judged_lo;
+    past_judged_hi   <= judged_hi;
+    past_rescaled_lo <= rescaled_lo;
+    past_rescaled_hi <= rescaled_hi;
+    past_lo          <= lo;
+    past_hi          <= hi;
+    past_d_lo        <= d_lo;
+    past_d_hi        <= d_hi;
+  end
+
+  wire run = past_rst_n && !past_dev_reset && !past_apply;
+
+  a_lo_not_above_hi :
+  assert property (@(posedge clk) disable iff (!rst_n) lo <= hi)
+  else $error("dra_debt_bounds: least bound %0d above the greatest %0d", lo, hi);
+
+  a_bounds_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) tracking |-> (lo >= lim_lo) && (hi <= lim_hi))
+  else $error("dra_debt_bounds: bounds %0d..%0d outside %0d..%0d", lo, hi, lim_lo, lim_hi);
+
+  a_zero_untracked :
+  assert property (@(posedge clk) disable iff (!rst_n) !tracking |-> (lo == 0) && (hi == 0))
+  else $error("dra_debt_bounds: bounds %0d..%0d while not tracked", lo, hi);
+
+  a_exact_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) past_rst_n |-> debt_exact == (tracking && (lo == hi)))
+  else $error("dra_debt_bounds: debt_exact %b with bounds %0d..%0d", debt_exact, lo, hi);
+
+  a_raw_values :
+  assert property (@(posedge clk) disable iff (!rst_n) (int'($signed(
+      lo_raw
+  )) == raw_lo) && (int'($signed(
+      hi_raw
+  )) == raw_hi))
+  else
+    $error(
+        "dra_debt_bounds: raw %0d..%0d, expected %0d..%0d",
+        $signed(
+            lo_raw
+        ),
+        $signed(
+            hi_raw
+        ),
+        raw_lo,
+        raw_hi
+    );
+
+  // Provable: the least count is above the lagging limit after a tick, or the
+  // greatest is below the pull-in limit after a REFRESH; and never hidden.
+  a_overdue_provable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      overdue_evt |-> tracking && tick && !cmd_ref && (lo + 1 > lim_hi))
+  else $error("dra_debt_bounds: OVERDUE with least bound %0d, limit %0d", lo, lim_hi);
+
+  a_excess_provable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      excess_evt |-> tracking && cmd_ref && !tick && (hi - 1 < lim_lo))
+  else $error("dra_debt_bounds: EXCESS with greatest bound %0d, limit %0d", hi, lim_lo);
+
+  a_violation_not_hidden :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (overdue_evt == expect_overdue) && (excess_evt == expect_excess))
+  else
+    $error(
+        "dra_debt_bounds: overdue %b excess %b, provable %b %b",
+        overdue_evt,
+        excess_evt,
+        expect_overdue,
+        expect_excess
+    );
+
+  a_next_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run && past_tracking |-> (lo == past_judged_lo) && (hi == past_judged_hi))
+  else
+    $error(
+        "dra_debt_bounds: bounds %0d..%0d, expected %0d..%0d",
+        lo,
+        hi,
+        past_judged_lo,
+        past_judged_hi
+    );
+
+  a_step_at_most_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run && past_tracking |-> (lo - past_lo <= 1) && (past_lo - lo <= 1) && (hi - past_hi <= 1)
+          && (past_hi - hi <= 1))
+  else $error("dra_debt_bounds: bounds jumped from %0d..%0d to %0d..%0d", past_lo, past_hi, lo, hi);
+
+  a_device_reset_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) past_rst_n && past_dev_reset |-> (lo == 0) && (hi == 0))
+  else $error("dra_debt_bounds: bounds %0d..%0d after a device reset cycle", lo, hi);
+
+  a_apply_full_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_rst_n && !past_dev_reset && past_apply && past_new_valid && !past_tracking
+      |-> (lo == past_d_lo) && (hi == past_d_hi))
+  else
+    $error(
+        "dra_debt_bounds: bounds %0d..%0d after a first apply, range %0d..%0d",
+        lo,
+        hi,
+        past_d_lo,
+        past_d_hi
+    );
+
+  a_apply_rescale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_rst_n && !past_dev_reset && past_apply && past_new_valid && past_tracking
+      |-> (lo == past_rescaled_lo) && (hi == past_rescaled_hi))
+  else
+    $error(
+        "dra_debt_bounds: bounds %0d..%0d after a rescale, expected %0d..%0d",
+        lo,
+        hi,
+        past_rescaled_lo,
+        past_rescaled_hi
+    );
+
+  // Meaningful in a four-state simulator or on a netlist.
+  a_outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) past_rst_n |-> !$isunknown(
+      {debt_lo, debt_hi, debt_exact, overdue_evt, excess_evt}
+  ))
+  else $error("dra_debt_bounds: unknown bound or event after reset");
+
+  c_overdue :
+  cover property (@(posedge clk) disable iff (!rst_n) overdue_evt);
+  c_excess :
+  cover property (@(posedge clk) disable iff (!rst_n) excess_evt);
+  c_lo_narrowed :
+  cover property (@(posedge clk) disable iff (!rst_n) tracking && !expect_excess && (raw_lo < lim_lo));
+  c_hi_narrowed :
+  cover property (@(posedge clk) disable iff (!rst_n) tracking && !expect_overdue && (raw_hi > lim_hi));
+  c_exact_by_narrowing :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      run && past_tracking && (past_lo != past_hi) && tracking && (lo == hi));
+  c_tick_and_refresh :
+  cover property (@(posedge clk) disable iff (!rst_n) tracking && tick && cmd_ref);
+  c_rescale_clamped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cfg_apply && new_valid && tracking && !dev_reset && (rescaled_hi == d_hi) && (judged_hi > 0));
+  c_rescale_down :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cfg_apply && new_valid && tracking && !dev_reset && (new_shift < cur_shift));
+
+endmodule
+
+bind dra_debt_bounds dra_debt_bounds_checker #(.DEBT_W(DEBT_W)) u_dra_debt_bounds_checker (.*);
