@@ -170,3 +170,21 @@ netlist-test:
 	@tail -n 4 $(NL_BUILD)/run.log
 	@grep -qx 'exit=0' $(NL_BUILD)/run.log && grep -q '^TEST PASSED' $(NL_BUILD)/run.log && \
 	  ! grep -q 'TEST FAILED' $(NL_BUILD)/run.log
+
+# xstart: the routed netlist of a make pnr work folder (PNR_WORK) in Icarus with
+# the PDK's cell models and no timing, every flop starting X; the bench in
+# tests/ddr_cmd_monitor/netlist/ resets the monitor with defined pins, runs
+# command traffic and checks each cycle that every control output is 0 or 1.
+# Fails on a missing netlist or cell model, an X or Z output bit, a check count
+# short of the bench's cycles, or a run without TEST PASSED.
+XS_BUILD = $(BUILD)/xstart
+xstart:
+	@test -s $(PNR_RESULTS)/6_final.v || { echo "TEST FAILED: no routed netlist $(PNR_RESULTS)/6_final.v"; exit 1; }
+	rm -rf $(XS_BUILD) && mkdir -p $(XS_BUILD)
+	iverilog -gno-specify -o $(XS_BUILD)/sim -s tb_dcm_xstart $(STDCELL)/verilog/sg13g2_stdcell.v \
+	  $(STDCELL)/verilog/sg13g2_udp.v $(PNR_RESULTS)/6_final.v tests/ddr_cmd_monitor/netlist/tb_dcm_xstart.v \
+	  > $(XS_BUILD)/build.log 2>&1 || { tail -n 20 $(XS_BUILD)/build.log; echo "TEST FAILED: build"; exit 1; }
+	timeout 600 vvp -n $(XS_BUILD)/sim > $(XS_BUILD)/run.log 2>&1; echo "exit=$$?" >> $(XS_BUILD)/run.log
+	@grep -E '^(xstart|TEST)|directed traffic|before the first edge|CHECK FAILED' $(XS_BUILD)/run.log
+	@grep -qx 'exit=0' $(XS_BUILD)/run.log && grep -q '^TEST PASSED' $(XS_BUILD)/run.log && \
+	  ! grep -q 'TEST FAILED' $(XS_BUILD)/run.log
