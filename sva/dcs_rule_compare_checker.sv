@@ -165,10 +165,37 @@ module dcs_rule_compare_checker #(
   ))
   else $error("dcs_rule_compare: unknown S2 control after reset");
 
-  for (genvar rule = 0; rule < RULES; rule++) begin : g_cover
-    c_broken :
-    cover property (@(posedge clk) disable iff (!rst_n) s2_broken[rule]);
-  end
+  // One cover per rule, outside a generate loop so each is its own point.
+  c_broken_rcd :
+  cover property (@(posedge clk) disable iff (!rst_n) s2_broken[RULE_RCD]);
+  c_broken_rp :
+  cover property (@(posedge clk) disable iff (!rst_n) s2_broken[RULE_RP]);
+  c_broken_ras :
+  cover property (@(posedge clk) disable iff (!rst_n) s2_broken[RULE_RAS]);
+  c_broken_rc :
+  cover property (@(posedge clk) disable iff (!rst_n) s2_broken[RULE_RC]);
+  c_broken_rrd :
+  cover property (@(posedge clk) disable iff (!rst_n) s2_broken[RULE_RRD]);
+  c_broken_faw :
+  cover property (@(posedge clk) disable iff (!rst_n) s2_broken[RULE_FAW]);
+  c_broken_ccd :
+  cover property (@(posedge clk) disable iff (!rst_n) s2_broken[RULE_CCD]);
+  c_broken_rtw :
+  cover property (@(posedge clk) disable iff (!rst_n) s2_broken[RULE_RTW]);
+  c_broken_wtr :
+  cover property (@(posedge clk) disable iff (!rst_n) s2_broken[RULE_WTR]);
+  c_broken_wr :
+  cover property (@(posedge clk) disable iff (!rst_n) s2_broken[RULE_WR]);
+  c_broken_rtp :
+  cover property (@(posedge clk) disable iff (!rst_n) s2_broken[RULE_RTP]);
+  c_broken_rfc :
+  cover property (@(posedge clk) disable iff (!rst_n) s2_broken[RULE_RFC]);
+  c_broken_mrd :
+  cover property (@(posedge clk) disable iff (!rst_n) s2_broken[RULE_MRD]);
+  c_broken_mod :
+  cover property (@(posedge clk) disable iff (!rst_n) s2_broken[RULE_MOD]);
+  c_broken_xpr :
+  cover property (@(posedge clk) disable iff (!rst_n) s2_broken[RULE_XPR]);
   c_several_rules :
   cover property (@(posedge clk) disable iff (!rst_n) !$onehot0(s2_broken));
 
