@@ -149,10 +149,13 @@ module dra_config_checker #(
   c_apply_zero_interval :
   cover property (@(posedge clk) disable iff (!rst_n)
       cfg_apply && (cfg_fgr_mode != 2'd3) && (expect_interval == '0));
-  for (genvar mode = 0; mode < 3; mode++) begin : g_cover_mode
-    c_tracked_mode :
-    cover property (@(posedge clk) disable iff (!rst_n) tracking && (cur_shift == mode));
-  end
+  // One cover per mode, outside a generate loop so each is its own point.
+  c_tracked_1x :
+  cover property (@(posedge clk) disable iff (!rst_n) tracking && (cur_shift == 2'd0));
+  c_tracked_2x :
+  cover property (@(posedge clk) disable iff (!rst_n) tracking && (cur_shift == 2'd1));
+  c_tracked_4x :
+  cover property (@(posedge clk) disable iff (!rst_n) tracking && (cur_shift == 2'd2));
 
 endmodule
 

@@ -119,9 +119,6 @@ module dra_status_checker #(
     a_counter_after_clear :
     assert property (@(posedge clk) disable iff (!rst_n) after_clear |-> count_now == count_step)
     else $error("dra_status: counter %0d is %0d after a clear", counter, count_now);
-
-    c_counter_saturated :
-    cover property (@(posedge clk) disable iff (!rst_n) count_now == CNT_MAX);
   end
 
   a_pulse_is_last_cycle :
@@ -223,12 +220,34 @@ module dra_status_checker #(
   ))
   else $error("dra_status: unknown value on an output after reset");
 
-  for (genvar class_code = 0; class_code < 4; class_code++) begin : g_cover_class
-    c_class_raised :
-    cover property (@(posedge clk) disable iff (!rst_n) class_raised[class_code]);
-    c_class_in_clear :
-    cover property (@(posedge clk) disable iff (!rst_n) clear_sticky && class_raised[class_code]);
-  end
+  // One cover per class and counter, outside a generate loop so each is its
+  // own point.
+  c_overdue_raised :
+  cover property (@(posedge clk) disable iff (!rst_n) class_raised[0]);
+  c_overdue_in_clear :
+  cover property (@(posedge clk) disable iff (!rst_n) clear_sticky && class_raised[0]);
+  c_excess_raised :
+  cover property (@(posedge clk) disable iff (!rst_n) class_raised[1]);
+  c_excess_in_clear :
+  cover property (@(posedge clk) disable iff (!rst_n) clear_sticky && class_raised[1]);
+  c_bank_open_raised :
+  cover property (@(posedge clk) disable iff (!rst_n) class_raised[2]);
+  c_bank_open_in_clear :
+  cover property (@(posedge clk) disable iff (!rst_n) clear_sticky && class_raised[2]);
+  c_config_raised :
+  cover property (@(posedge clk) disable iff (!rst_n) class_raised[3]);
+  c_config_in_clear :
+  cover property (@(posedge clk) disable iff (!rst_n) clear_sticky && class_raised[3]);
+  c_overdue_count_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n) overdue_count == CNT_MAX);
+  c_excess_count_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n) excess_count == CNT_MAX);
+  c_bank_open_count_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n) bank_open_count == CNT_MAX);
+  c_config_count_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n) config_count == CNT_MAX);
+  c_refresh_count_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n) refresh_count == CNT_MAX);
   c_excess_and_bank_open :
   cover property (@(posedge clk) disable iff (!rst_n) excess_evt && bank_open_evt);
   c_config_with_judgement :
