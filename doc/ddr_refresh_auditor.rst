@@ -471,7 +471,9 @@ b's state from the cycle after the edge.
 
 ``bank_open_evt = applied && cmd_ref && (some bank OPEN)``, on the view at the
 start of the cycle (``applied`` = ``cfg_applied`` registered). A REFRESH with
-banks UNKNOWN and none OPEN is not judged. ``open_bank`` is the
+banks UNKNOWN and none OPEN is not judged. A REFRESH with a bank OPEN still
+pays one refresh of debt and counts in ``refresh_count``: the auditor cannot
+see whether the device performed it. ``open_bank`` is the
 lowest-numbered OPEN bank (0 when none).
 
 Error classes and status
