@@ -77,12 +77,10 @@ module dcm_data_framer #(
       // The start countdown stops at 0 so the window stays active to its end.
       // A LIVE slot with end 0 is active and leaves LIVE this cycle, so the
       // end countdown never has to stop.
-      assign win_start_next[slot*WIN_W+:WIN_W] = !rst_n ? WIN_ZERO
-          : alloc_live[slot] ? alloc_start
+      assign win_start_next[slot*WIN_W+:WIN_W] = alloc_live[slot] ? alloc_start
           : (slot_live[slot] && !start_zero) ? start_cur - WIN_ONE
           : start_cur;
-      assign win_end_next[slot*WIN_W+:WIN_W] = !rst_n ? WIN_ZERO
-          : alloc_live[slot] ? alloc_end
+      assign win_end_next[slot*WIN_W+:WIN_W] = alloc_live[slot] ? alloc_end
           : slot_live[slot] ? end_cur - WIN_ONE
           : end_cur;
 
@@ -123,7 +121,7 @@ module dcm_data_framer #(
 
   always @* begin
     blind_next = blind_reg;
-    if (!rst_n || dev_reset || (mode_res == RES_UNKNOWN)) begin
+    if (dev_reset || (mode_res == RES_UNKNOWN)) begin
       blind_next = BLIND_CYCLES;
     end else if (blind_reg != BLIND_ZERO) begin
       blind_next = blind_reg - BLIND_ONE;
@@ -131,9 +129,15 @@ module dcm_data_framer #(
   end
 
   always @(posedge clk) begin
-    win_start_reg <= win_start_next;
-    win_end_reg   <= win_end_next;
-    blind_reg     <= blind_next;
+    if (!rst_n) begin
+      win_start_reg <= {PEND_DEPTH{WIN_ZERO}};
+      win_end_reg   <= {PEND_DEPTH{WIN_ZERO}};
+      blind_reg     <= BLIND_CYCLES;
+    end else begin
+      win_start_reg <= win_start_next;
+      win_end_reg   <= win_end_next;
+      blind_reg     <= blind_next;
+    end
   end
 
 endmodule

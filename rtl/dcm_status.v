@@ -106,8 +106,8 @@ module dcm_status #(
   generate
     for (counter = 0; counter < COUNTERS; counter = counter + 1) begin : g_counter
       wire [CNT_W-1:0] count_cur = count_reg[counter*CNT_W+:CNT_W];
-      assign count_next[counter*CNT_W+:CNT_W] = !rst_n ? CNT_ZERO
-          : clear_sticky ? (count_event[counter] ? CNT_ONE : CNT_ZERO)
+      assign count_next[counter*CNT_W+:CNT_W] =
+          clear_sticky ? (count_event[counter] ? CNT_ONE : CNT_ZERO)
           : (count_event[counter] && (count_cur != CNT_MAX)) ? count_cur + CNT_ONE
           : count_cur;
     end
@@ -115,9 +115,6 @@ module dcm_status #(
 
   always @* begin
     err_sticky_next = err_raised | (clear_sticky ? {ERR_CLASSES{1'b0}} : err_sticky_reg);
-    if (!rst_n) begin
-      err_sticky_next = {ERR_CLASSES{1'b0}};
-    end
   end
 
   // Lowest class index wins; its bank follows the class (the command's bank,
@@ -150,12 +147,7 @@ module dcm_status #(
     first_err_class_next = first_err_class_reg;
     first_err_bank_next  = first_err_bank_reg;
     first_err_ts_next    = first_err_ts_reg;
-    if (!rst_n) begin
-      first_err_valid_next = 1'b0;
-      first_err_class_next = CLASS_ZERO;
-      first_err_bank_next  = BANK_ZERO;
-      first_err_ts_next    = TS_ZERO;
-    end else if (first_err_take) begin
+    if (first_err_take) begin
       first_err_valid_next = 1'b1;
       first_err_class_next = lowest_class;
       first_err_bank_next  = lowest_bank;
@@ -172,9 +164,7 @@ module dcm_status #(
   // the same condition that sets the divergence sticky flag from clear.
   always @* begin
     consistency_bank_next = consistency_bank_reg;
-    if (!rst_n) begin
-      consistency_bank_next = BANK_ZERO;
-    end else if (err_raised[ERR_DIVERGENCE] && (clear_sticky || !err_sticky_reg[ERR_DIVERGENCE])) begin
+    if (err_raised[ERR_DIVERGENCE] && (clear_sticky || !err_sticky_reg[ERR_DIVERGENCE])) begin
       consistency_bank_next = divergence_bank;
     end else if (clear_sticky) begin
       consistency_bank_next = BANK_ZERO;
@@ -183,19 +173,26 @@ module dcm_status #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ts_reg        <= TS_ZERO;
-      err_pulse_reg <= {ERR_CLASSES{1'b0}};
+      ts_reg               <= TS_ZERO;
+      err_pulse_reg        <= {ERR_CLASSES{1'b0}};
+      err_sticky_reg       <= {ERR_CLASSES{1'b0}};
+      count_reg            <= {COUNTERS{CNT_ZERO}};
+      first_err_valid_reg  <= 1'b0;
+      first_err_class_reg  <= CLASS_ZERO;
+      first_err_bank_reg   <= BANK_ZERO;
+      first_err_ts_reg     <= TS_ZERO;
+      consistency_bank_reg <= BANK_ZERO;
     end else begin
-      ts_reg        <= ts_reg + TS_ONE;
-      err_pulse_reg <= err_raised;
+      ts_reg               <= ts_reg + TS_ONE;
+      err_pulse_reg        <= err_raised;
+      err_sticky_reg       <= err_sticky_next;
+      count_reg            <= count_next;
+      first_err_valid_reg  <= first_err_valid_next;
+      first_err_class_reg  <= first_err_class_next;
+      first_err_bank_reg   <= first_err_bank_next;
+      first_err_ts_reg     <= first_err_ts_next;
+      consistency_bank_reg <= consistency_bank_next;
     end
-    err_sticky_reg       <= err_sticky_next;
-    count_reg            <= count_next;
-    first_err_valid_reg  <= first_err_valid_next;
-    first_err_class_reg  <= first_err_class_next;
-    first_err_bank_reg   <= first_err_bank_next;
-    first_err_ts_reg     <= first_err_ts_next;
-    consistency_bank_reg <= consistency_bank_next;
   end
 
   assign ts_now                = ts_reg;
