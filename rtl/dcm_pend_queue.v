@@ -93,7 +93,6 @@ module dcm_pend_queue #(
   wire [ROW_W-1:0] alloc_row;
   wire [RES_W-1:0] alloc_row_res;
   wire [BL_W-1:0] alloc_bl;
-  wire burst_code_legal;
   wire any_release;
 
   // The decoder shows DESELECT during a device reset; the gate keeps the
@@ -126,9 +125,10 @@ module dcm_pend_queue #(
   assign alloc_bl = mode_unknown ? BL_NONE : mode_bl;
 
   // Latency and data cycles of this cycle's column command, for the framer.
-  assign burst_code_legal = (mode_bl >= BL_MIN) && (mode_bl <= BL_MAX);
+  // The mode state presents a legal burst code whenever the mode is not
+  // UNKNOWN (proved), and with the mode UNKNOWN nothing is framed.
   assign col_lat = cmd_is_write ? mode_wl : mode_rl;
-  assign col_cycles = burst_code_legal ? (DCYC_ONE << (mode_bl - BL_MIN)) : {DCYC_W{1'b0}};
+  assign col_cycles = DCYC_ONE << (mode_bl - BL_MIN);
 
   // Error events are raised whatever the slot outcome.
   assign overflow_evt = cmd_is_col && !any_free;

@@ -78,6 +78,16 @@ module dcm_mode_state_checker (
   assert property (p_pending_mirrors_words)
   else $error("cfg_change_pending differs from (accepted != applied)");
 
+  // The queue sizes windows from the mode in force with no guard of its own.
+  property p_mode_fields_legal;
+    @(posedge clk) disable iff (!armed_reg) (mode_res != RES_UNKNOWN) |-> (mode_res == RES_KNOWN
+      || mode_res == RES_CONFIG) && (mode_bl inside {[BL_MIN : BL_MAX]}) && (mode_rl >= RL_MIN)
+      && (mode_wl >= WL_MIN);
+  endproperty
+  a_mode_fields_legal :
+  assert property (p_mode_fields_legal)
+  else $error("mode in force with a reserved field");
+
   property p_outputs_known;
     @(posedge clk) disable iff (!armed_reg) !$isunknown(
         {mode_res, mode_bl, mode_rl, mode_wl, cfg_change_pending}

@@ -1,7 +1,7 @@
 // dcm_mode_state_props: one-expression properties of the mode state for
 // SymbiYosys: the configuration path never changes the mode while a
-// transaction stays live, and a mode in force has legal fields (the framer's
-// window arithmetic relies on it). Each names the checker property it mirrors.
+// transaction stays live, and a mode in force has legal fields (the queue and
+// the framer size windows from it). Each names the checker property it mirrors.
 module dcm_mode_state_props (
     clk,
     rst_n,
@@ -110,8 +110,9 @@ module dcm_mode_state_props (
       cfg_accepted_reg
   )));
 
-  // Mirrors a_res_encoding and a_unknown_fields_zero: a mode in force has a
-  // legal burst code and latencies, an UNKNOWN one has zero fields.
+  // Mirrors a_mode_fields_legal, a_res_encoding and a_unknown_fields_zero: a
+  // mode in force has a legal burst code and latencies, an UNKNOWN one has
+  // zero fields. The queue sizes windows from it with no guard of its own.
   a_mode_fields_legal :
   assert property (@(posedge clk) init_reg ||
       ((mode_res == RES_UNKNOWN) ? ((mode_bl == BL_NONE) && (mode_rl == 4'd0) &&
