@@ -78,6 +78,16 @@ module dcm_mode_state_checker (
   assert property (p_pending_mirrors_words)
   else $error("cfg_change_pending differs from (accepted != applied)");
 
+  // What the decoder and the bank tracker guarantee together: a legal
+  // register-0 write never carries a reserved field value.
+  property p_mr0_fields_legal;
+    @(posedge clk) disable iff (!armed_reg) mr0_write_legal |-> (cmd_mode_bl inside {[BL_MIN : BL_MAX]})
+      && (cmd_mode_rl >= RL_MIN) && (cmd_mode_wl >= WL_MIN);
+  endproperty
+  a_mr0_fields_legal :
+  assert property (p_mr0_fields_legal)
+  else $error("a legal register-0 write carries a reserved field");
+
   // The queue sizes windows from the mode in force with no guard of its own.
   property p_mode_fields_legal;
     @(posedge clk) disable iff (!armed_reg) (mode_res != RES_UNKNOWN) |-> (mode_res == RES_KNOWN

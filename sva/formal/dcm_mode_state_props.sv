@@ -1,13 +1,16 @@
 // dcm_mode_state_props: one-expression properties of the mode state for
-// SymbiYosys: the configuration path never changes the mode while a
+// SymbiYosys: monitor reset leaves the mode UNKNOWN and the filter at the
+// invalid word, the configuration path never changes the mode while a
 // transaction stays live, and a mode in force has legal fields (the queue and
 // the framer size windows from it). Each names the checker property it mirrors.
 module dcm_mode_state_props (
     clk,
     rst_n,
     dev_reset,
+    sync_stale_reg,
     cfg_prev_reg,
     cfg_accepted_reg,
+    cfg_applied_reg,
     mr0_write_legal,
     cmd_mode_bl,
     cmd_mode_rl,
@@ -17,7 +20,8 @@ module dcm_mode_state_props (
     mode_res,
     mode_bl,
     mode_rl,
-    mode_wl
+    mode_wl,
+    cfg_change_pending
 );
 
   // The stored words' width comes from the constants header, so the ports
@@ -34,8 +38,10 @@ module dcm_mode_state_props (
   input logic clk;
   input logic rst_n;
   input logic dev_reset;
+  input logic sync_stale_reg;
   input logic [CFG_W-1:0] cfg_prev_reg;
   input logic [CFG_W-1:0] cfg_accepted_reg;
+  input logic [CFG_W-1:0] cfg_applied_reg;
   input logic mr0_write_legal;
   input logic [BL_W-1:0] cmd_mode_bl;
   input logic [LAT_W-1:0] cmd_mode_rl;
@@ -46,16 +52,20 @@ module dcm_mode_state_props (
   input logic [2:0] mode_bl;
   input logic [3:0] mode_rl;
   input logic [3:0] mode_wl;
+  input logic cfg_change_pending;
 
   localparam int MODE_W = RES_W + BL_W + LAT_W + LAT_W;
   // The mode an illegal mode write leaves: UNKNOWN with every field zero.
   localparam [MODE_W-1:0] MODE_UNKNOWN = {RES_UNKNOWN, BL_NONE, {LAT_W{1'b0}}, {LAT_W{1'b0}}};
+  // The normalised invalid word.
+  localparam [CFG_W-1:0] CFG_INVALID = '0;
 
   // Formal-only flops: the first cycle is a monitor reset, and the previous
   // cycle's values stand in for $past in one-expression properties.
   /* verilator lint_off PROCASSINIT */
   logic              init_reg = 1'b1;
   logic              past_chk_reg = 1'b0;
+  logic              past_reset_reg = 1'b0;
   /* verilator lint_on PROCASSINIT */
   logic              past_cfg_only_reg;
   logic              past_illegal_reg;
@@ -75,21 +85,21 @@ module dcm_mode_state_props (
   always_ff @(posedge clk) begin
     init_reg          <= 1'b0;
     past_chk_reg      <= !init_reg && rst_n;
+    past_reset_reg    <= !rst_n;
     past_cfg_only_reg <= !dev_reset && !mr0_write_legal && any_live_next;
     past_illegal_reg  <= mode_write_illegal;
     past_mode_reg     <= mode;
   end
 
-  // The filter flops are not reset: the first monitor reset is taken to be
-  // held while quasi-static pins refill them, so they start from a word the
-  // normaliser produced (all zeros or valid with legal fields).
+  // Every flop starts unknown; the first edge is a monitor reset. The
+  // synchronizer is not reset and stays free throughout.
   always_comb begin
     if (init_reg) assume (!rst_n);
-    if (init_reg) assume (word_normalised(cfg_prev_reg) && word_normalised(cfg_accepted_reg));
   end
 
-  // What the decoder and the bank tracker guarantee: a legal register-0
-  // write never carries a reserved field value.
+  // What the decoder and the bank tracker guarantee together (proved by
+  // dcm_cmd_decode.sby, a_mr0_fields_legal): a legal register-0 write never
+  // carries a reserved field value.
   always_comb begin
     assume (!mr0_write_legal || ((cmd_mode_bl >= BL_MIN) && (cmd_mode_bl <= BL_MAX) &&
         (cmd_mode_rl >= RL_MIN) && (cmd_mode_wl >= WL_MIN)));
@@ -101,10 +111,19 @@ module dcm_mode_state_props (
   assert property (@(posedge clk) !past_chk_reg || !past_cfg_only_reg ||
       (mode == (past_illegal_reg ? MODE_UNKNOWN : past_mode_reg)));
 
+  // Mirrors a_reset_unknown: the filter's starting word is the reset value,
+  // whatever the flops held before.
+  a_reset_state :
+  assert property (@(posedge clk) !past_reset_reg ||
+      ((mode == MODE_UNKNOWN) && !cfg_change_pending && sync_stale_reg &&
+      (cfg_prev_reg == CFG_INVALID) && (cfg_accepted_reg == CFG_INVALID) &&
+      (cfg_applied_reg == CFG_INVALID)));
+
   // Mirrors a_word_normalised (on the stored words): what makes the next one
-  // inductive.
+  // inductive. Holds from the first reset on, with no assumption on the
+  // flops' power-up values.
   a_words_normalised :
-  assert property (@(posedge clk) (word_normalised(
+  assert property (@(posedge clk) init_reg || (word_normalised(
       cfg_prev_reg
   ) && word_normalised(
       cfg_accepted_reg
