@@ -40,16 +40,16 @@ Block diagram
 Parameters
 ==========
 
-=============  =======  ====================================================
-name           default  meaning and supported values
-=============  =======  ====================================================
-``BANKS``      16       banks; a power of two from 2 to 16
-``ROW_W``      16       address pins and row width; 11 to 16
-``COL_W``      10       column width, ``addr[COL_W-1:0]``; 4 to 10
-``PEND_DEPTH`` 8        pending-queue slots; 2 to 8
-``TS_W``       16       time-stamp width; 8 to 32
-``CNT_W``      16       saturating counter width; 4 to 32
-=============  =======  ====================================================
+==============  =======  ====================================================
+name            default  meaning and supported values
+==============  =======  ====================================================
+``BANKS``       16       banks; a power of two from 2 to 16
+``ROW_W``       16       address pins and row width; 11 to 16
+``COL_W``       10       column width, ``addr[COL_W-1:0]``; 4 to 10
+``PEND_DEPTH``  8        pending-queue slots; 2 to 8
+``TS_W``        16       time-stamp width; 8 to 32
+``CNT_W``       16       saturating counter width; 4 to 32
+==============  =======  ====================================================
 
 Derived: ``BA_W = $clog2(BANKS)``, ``OCC_W = $clog2(PEND_DEPTH+1)``. The
 mode fields and the precharge-all bit sit in ``addr[10:0]``, hence
@@ -239,7 +239,7 @@ ACTIVATE b         b CLOSED or UNKNOWN                   legal     none         
 READ/WRITE b       b OPEN                                legal     none                                         unchanged
 READ/WRITE b       b UNKNOWN                             not       none                                         unchanged
                                                          judged
-READ/WRITE b       b CLOSED                              illegal   none; itself published CLOSED_BANK          unchanged
+READ/WRITE b       b CLOSED                              illegal   none; itself published CLOSED_BANK           unchanged
 PRECHARGE b        any                                   legal     b's live (PRECHARGE)                         b CLOSED
 PRECHARGE_ALL      any                                   legal     all live (PRECHARGE_ALL)                     all CLOSED
 REFRESH            no bank OPEN                          legal     none                                         unchanged
@@ -566,28 +566,28 @@ dcm_status          time stamp, pulses, sticky flags, counters, first-error capt
 
 Signals between units (all S1 combinational unless marked registered):
 
-=========================  ==================  ===================================================
-signal                     from -> to          meaning
-=========================  ==================  ===================================================
-``dev_reset``              decode -> all       S0 ``s_ddr_reset_n`` low
-``cmd_kind/bank/row/col``  decode -> tracker,  decoded command (DESELECT during device reset)
-                           queue, status
-``cmd_mode_bl/rl/wl``      decode -> mode      mode-register-0 fields
-``bank_state/row_flat``    tracker -> consist  registered bank table, ``BS_W``/``ROW_W`` per bank
-``cmd_bank_state/row``     tracker -> queue    registered state and row of ``cmd_bank``
-``abandon_banks/reason``   tracker -> queue    banks whose LIVE slots this command abandons
-``any_live_after_strobes`` queue -> tracker    a slot LIVE after step 2
-``any_live_next``          queue -> mode       a slot LIVE after steps 2 and 3
-``slot_*_flat``            queue -> report,    registered slot fields, slot *s* at bits
-                           consistency         ``[s*W +: W]``
-``slot_live, slot_dir``    queue -> framer     registered life == LIVE, direction
-``alloc_live``             queue -> framer     one-hot: slot allocated LIVE this cycle
-``col_lat, col_cycles``    queue -> framer     ``L`` and ``D`` of this cycle's column command
-``col_overlap``            framer -> queue     overlap verdict (row 4 of the classification)
-``slot_complete``          framer -> queue,    one-hot: last beat this cycle
-                           report
-``slot_incomplete``        framer -> queue     one-hot: missed beat this cycle
-``slot_release``           report -> queue     one-hot: slot captured into the output register
-``ts_now``                 status -> queue,    registered time stamp
-                           report
-=========================  ==================  ===================================================
+==========================  ==================  ===================================================
+signal                      from -> to          meaning
+==========================  ==================  ===================================================
+``dev_reset``               decode -> all       S0 ``s_ddr_reset_n`` low
+``cmd_kind/bank/row/col``   decode -> tracker,  decoded command (DESELECT during device reset)
+                            queue, status
+``cmd_mode_bl/rl/wl``       decode -> mode      mode-register-0 fields
+``bank_state/row_flat``     tracker -> consist  registered bank table, ``BS_W``/``ROW_W`` per bank
+``cmd_bank_state/row``      tracker -> queue    registered state and row of ``cmd_bank``
+``abandon_banks/reason``    tracker -> queue    banks whose LIVE slots this command abandons
+``any_live_after_strobes``  queue -> tracker    a slot LIVE after step 2
+``any_live_next``           queue -> mode       a slot LIVE after steps 2 and 3
+``slot_*_flat``             queue -> report,    registered slot fields, slot *s* at bits
+                            consistency         ``[s*W +: W]``
+``slot_live, slot_dir``     queue -> framer     registered life == LIVE, direction
+``alloc_live``              queue -> framer     one-hot: slot allocated LIVE this cycle
+``col_lat, col_cycles``     queue -> framer     ``L`` and ``D`` of this cycle's column command
+``col_overlap``             framer -> queue     overlap verdict (row 4 of the classification)
+``slot_complete``           framer -> queue,    one-hot: last beat this cycle
+                            report
+``slot_incomplete``         framer -> queue     one-hot: missed beat this cycle
+``slot_release``            report -> queue     one-hot: slot captured into the output register
+``ts_now``                  status -> queue,    registered time stamp
+                            report
+==========================  ==================  ===================================================
