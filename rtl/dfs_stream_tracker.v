@@ -38,6 +38,11 @@ module dfs_stream_tracker #(
   reg  [ CNT_W-1:0] frames_reg;
   reg               err_flag_reg;
   reg  [ADDR_W-1:0] err_addr_reg;
+  reg               known_next;
+  reg  [ADDR_W-1:0] expect_next;
+  reg  [ CNT_W-1:0] frames_next;
+  reg               err_flag_next;
+  reg  [ADDR_W-1:0] err_addr_next;
 
   wire              complete;
   wire              in_order;
@@ -57,40 +62,54 @@ module dfs_stream_tracker #(
   assign burst_evt = claim && complete && !match_burst_ok;
   assign any_err   = jump_evt || short_evt || lost_evt || burst_evt;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      known_reg  <= 1'b0;
-      expect_reg <= {ADDR_W{1'b0}};
-      frames_reg <= {CNT_W{1'b0}};
-    end else if (restart) begin
-      known_reg  <= 1'b0;
-      expect_reg <= {ADDR_W{1'b0}};
-      frames_reg <= {CNT_W{1'b0}};
+  // Per edge, first that applies: restart, a transfer that moves the
+  // position, an unplaced transfer of the stream's direction.
+  always @* begin
+    known_next  = known_reg;
+    expect_next = expect_reg;
+    frames_next = frames_reg;
+    if (restart) begin
+      known_next  = 1'b0;
+      expect_next = {ADDR_W{1'b0}};
+      frames_next = {CNT_W{1'b0}};
     end else if (advance) begin
-      known_reg  <= 1'b1;
-      expect_reg <= match_next;
+      known_next  = 1'b1;
+      expect_next = match_next;
       // Saturates so that a long run never reads as a short one.
       if (match_wrap && (frames_reg != CNT_MAX)) begin
-        frames_reg <= frames_reg + CNT_ONE;
+        frames_next = frames_reg + CNT_ONE;
       end
     end else if (drop) begin
-      known_reg  <= 1'b0;
-      expect_reg <= {ADDR_W{1'b0}};
+      known_next  = 1'b0;
+      expect_next = {ADDR_W{1'b0}};
     end
   end
 
   // An error in the clearing cycle sets the flag again: a clear loses nothing.
+  always @* begin
+    err_flag_next = err_flag_reg;
+    err_addr_next = err_addr_reg;
+    if (any_err) begin
+      err_flag_next = 1'b1;
+      err_addr_next = match_addr;
+    end else if (clear_sticky) begin
+      err_flag_next = 1'b0;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
+      known_reg    <= 1'b0;
+      expect_reg   <= {ADDR_W{1'b0}};
+      frames_reg   <= {CNT_W{1'b0}};
       err_flag_reg <= 1'b0;
       err_addr_reg <= {ADDR_W{1'b0}};
     end else begin
-      if (any_err) begin
-        err_flag_reg <= 1'b1;
-        err_addr_reg <= match_addr;
-      end else if (clear_sticky) begin
-        err_flag_reg <= 1'b0;
-      end
+      known_reg    <= known_next;
+      expect_reg   <= expect_next;
+      frames_reg   <= frames_next;
+      err_flag_reg <= err_flag_next;
+      err_addr_reg <= err_addr_next;
     end
   end
 
