@@ -70,6 +70,7 @@ module dfs_status #(
 
   reg  [   ERR_CLASSES-1:0] err_pulse_reg;
   reg  [   ERR_CLASSES-1:0] err_sticky_reg;
+  wire [   ERR_CLASSES-1:0] err_sticky_next;
   // Counter k at bits [k*CNT_W +: CNT_W].
   reg  [COUNTERS*CNT_W-1:0] count_reg;
   wire [COUNTERS*CNT_W-1:0] count_next;
@@ -79,6 +80,12 @@ module dfs_status #(
   reg  [        ADDR_W-1:0] first_err_addr_reg;
   reg  [          TS_W-1:0] first_err_issue_ts_reg;
   reg  [          TS_W-1:0] first_err_end_ts_reg;
+  reg                       first_err_valid_next;
+  reg  [   ERR_CLASS_W-1:0] first_err_class_next;
+  reg  [  STREAM_IDX_W-1:0] first_err_stream_next;
+  reg  [        ADDR_W-1:0] first_err_addr_next;
+  reg  [          TS_W-1:0] first_err_issue_ts_next;
+  reg  [          TS_W-1:0] first_err_end_ts_next;
 
   // At most one stream claims, so an OR over streams is the class event.
   assign err_raised[ERR_CONFIG] = config_evt;
@@ -143,46 +150,53 @@ module dfs_status #(
     end
   endgenerate
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      count_reg <= {(COUNTERS * CNT_W) {1'b0}};
-    end else begin
-      count_reg <= count_next;
-    end
-  end
+  assign err_sticky_next = err_raised | (clear_sticky ? {ERR_CLASSES{1'b0}} : err_sticky_reg);
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      err_pulse_reg  <= {ERR_CLASSES{1'b0}};
-      err_sticky_reg <= {ERR_CLASSES{1'b0}};
-    end else begin
-      err_pulse_reg  <= err_raised;
-      err_sticky_reg <= err_raised | (clear_sticky ? {ERR_CLASSES{1'b0}} : err_sticky_reg);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      first_err_valid_reg    <= 1'b0;
-      first_err_class_reg    <= {ERR_CLASS_W{1'b0}};
-      first_err_stream_reg   <= {STREAM_IDX_W{1'b0}};
-      first_err_addr_reg     <= {ADDR_W{1'b0}};
-      first_err_issue_ts_reg <= {TS_W{1'b0}};
-      first_err_end_ts_reg   <= {TS_W{1'b0}};
-    end else if (first_err_take) begin
-      first_err_valid_reg    <= 1'b1;
-      first_err_class_reg    <= lowest_class;
-      first_err_stream_reg   <= lowest_stream;
-      first_err_addr_reg     <= lowest_addr;
-      first_err_issue_ts_reg <= lowest_issue_ts;
-      first_err_end_ts_reg   <= lowest_end_ts;
+  always @* begin
+    first_err_valid_next    = first_err_valid_reg;
+    first_err_class_next    = first_err_class_reg;
+    first_err_stream_next   = first_err_stream_reg;
+    first_err_addr_next     = first_err_addr_reg;
+    first_err_issue_ts_next = first_err_issue_ts_reg;
+    first_err_end_ts_next   = first_err_end_ts_reg;
+    if (first_err_take) begin
+      first_err_valid_next    = 1'b1;
+      first_err_class_next    = lowest_class;
+      first_err_stream_next   = lowest_stream;
+      first_err_addr_next     = lowest_addr;
+      first_err_issue_ts_next = lowest_issue_ts;
+      first_err_end_ts_next   = lowest_end_ts;
     end else if (clear_sticky) begin
+      first_err_valid_next    = 1'b0;
+      first_err_class_next    = {ERR_CLASS_W{1'b0}};
+      first_err_stream_next   = {STREAM_IDX_W{1'b0}};
+      first_err_addr_next     = {ADDR_W{1'b0}};
+      first_err_issue_ts_next = {TS_W{1'b0}};
+      first_err_end_ts_next   = {TS_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_reg              <= {(COUNTERS * CNT_W) {1'b0}};
+      err_pulse_reg          <= {ERR_CLASSES{1'b0}};
+      err_sticky_reg         <= {ERR_CLASSES{1'b0}};
       first_err_valid_reg    <= 1'b0;
       first_err_class_reg    <= {ERR_CLASS_W{1'b0}};
       first_err_stream_reg   <= {STREAM_IDX_W{1'b0}};
       first_err_addr_reg     <= {ADDR_W{1'b0}};
       first_err_issue_ts_reg <= {TS_W{1'b0}};
       first_err_end_ts_reg   <= {TS_W{1'b0}};
+    end else begin
+      count_reg              <= count_next;
+      err_pulse_reg          <= err_raised;
+      err_sticky_reg         <= err_sticky_next;
+      first_err_valid_reg    <= first_err_valid_next;
+      first_err_class_reg    <= first_err_class_next;
+      first_err_stream_reg   <= first_err_stream_next;
+      first_err_addr_reg     <= first_err_addr_next;
+      first_err_issue_ts_reg <= first_err_issue_ts_next;
+      first_err_end_ts_reg   <= first_err_end_ts_next;
     end
   end
 
