@@ -22,31 +22,31 @@ module dra_cmd_in #(
 
   `include "dra_defs.vh"
 
-  wire [CMD_W-1:0] cmd_kind;
+  wire [        CMD_W-1:0] cmd_kind;
 
   // The decoder's row, column, mode-field and strobe outputs carry nothing
   // the refresh accounting needs; its data strobes are not tapped here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ROW_W-1:0] dec_row;
-  wire [      9:0] dec_col;
-  wire             dec_mr0;
-  wire [      2:0] dec_mode_bl;
-  wire [      3:0] dec_mode_rl;
-  wire [      3:0] dec_mode_wl;
-  wire             dec_mode_reserved;
-  wire             dec_wr_strobe;
-  wire             dec_rd_strobe;
+  wire [        ROW_W-1:0] dec_row;
+  wire [DRA_DEC_COL_W-1:0] dec_col;
+  wire                     dec_mr0;
+  wire [         BL_W-1:0] dec_mode_bl;
+  wire [        LAT_W-1:0] dec_mode_rl;
+  wire [        LAT_W-1:0] dec_mode_wl;
+  wire                     dec_mode_reserved;
+  wire                     dec_wr_strobe;
+  wire                     dec_rd_strobe;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The auditor taps the command pins only: the decoder's strobe inputs are
   // held low so its S0 strobe flops stay constant.
-  wire             no_strobe;
+  wire                     no_strobe;
   assign no_strobe = 1'b0;
 
   dcm_cmd_decode #(
       .BA_W (BA_W),
       .ROW_W(ROW_W),
-      .COL_W(10)
+      .COL_W(DRA_DEC_COL_W)
   ) u_decode (
       .clk               (clk),
       .s_ddr_reset_n     (s_ddr_reset_n),

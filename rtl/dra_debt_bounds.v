@@ -31,45 +31,45 @@ module dra_debt_bounds #(
   `include "dra_defs.vh"
 
   // A rescale multiplies by up to 4 before the clamp to the new range.
-  localparam WIDE_W = DEBT_W + 2;
+  localparam WIDE_EXT = DRA_SHIFT_MAX;
+  localparam WIDE_W = DEBT_W + WIDE_EXT;
   localparam signed [DEBT_W-1:0] DEBT_ZERO = {DEBT_W{1'b0}};
   localparam signed [DEBT_W-1:0] DEBT_ONE = {{(DEBT_W - 1) {1'b0}}, 1'b1};
   localparam signed [DEBT_W-1:0] DEBT_MINUS_ONE = {DEBT_W{1'b1}};
   localparam signed [WIDE_W-1:0] WIDE_ONE = {{(WIDE_W - 1) {1'b0}}, 1'b1};
-  localparam signed [WIDE_W-1:0] WIDE_THREE = {{(WIDE_W - 2) {1'b0}}, 2'b11};
 
-  reg signed  [DEBT_W-1:0] lo_reg;
-  reg signed  [DEBT_W-1:0] hi_reg;
-  reg                      exact_reg;
-  reg signed  [DEBT_W-1:0] lo_next;
-  reg signed  [DEBT_W-1:0] hi_next;
-  wire                     tracking_next;
+  reg signed  [     DEBT_W-1:0] lo_reg;
+  reg signed  [     DEBT_W-1:0] hi_reg;
+  reg                           exact_reg;
+  reg signed  [     DEBT_W-1:0] lo_next;
+  reg signed  [     DEBT_W-1:0] hi_next;
+  wire                          tracking_next;
 
-  wire signed [DEBT_W-1:0] lim_hi;
-  wire signed [DEBT_W-1:0] lim_lo;
-  wire signed [DEBT_W-1:0] delta;
-  wire signed [DEBT_W-1:0] lo_moved;
-  wire signed [DEBT_W-1:0] hi_moved;
-  wire                     overdue;
-  wire                     excess;
-  reg signed  [DEBT_W-1:0] lo_judged;
-  reg signed  [DEBT_W-1:0] hi_judged;
+  wire signed [     DEBT_W-1:0] lim_hi;
+  wire signed [     DEBT_W-1:0] lim_lo;
+  wire signed [     DEBT_W-1:0] delta;
+  wire signed [     DEBT_W-1:0] lo_moved;
+  wire signed [     DEBT_W-1:0] hi_moved;
+  wire                          overdue;
+  wire                          excess;
+  reg signed  [     DEBT_W-1:0] lo_judged;
+  reg signed  [     DEBT_W-1:0] hi_judged;
 
   // Rescale at an apply: controller debt range, shifted to the new mode.
-  wire signed [WIDE_W-1:0] new_lo_wide;
-  wire signed [WIDE_W-1:0] new_hi_wide;
-  wire signed [WIDE_W-1:0] ctrl_lo_wide;
-  wire signed [WIDE_W-1:0] ctrl_hi_wide;
-  wire                     scale_up;
-  wire        [       1:0] scale_by;
-  wire signed [WIDE_W-1:0] ceil_add;
-  wire signed [WIDE_W-1:0] hi_ceil_base;
-  wire signed [WIDE_W-1:0] lo_scaled;
-  wire signed [WIDE_W-1:0] hi_scaled;
-  // Clamped to the new range, so the top two bits are only sign copies.
+  wire signed [     WIDE_W-1:0] new_lo_wide;
+  wire signed [     WIDE_W-1:0] new_hi_wide;
+  wire signed [     WIDE_W-1:0] ctrl_lo_wide;
+  wire signed [     WIDE_W-1:0] ctrl_hi_wide;
+  wire                          scale_up;
+  wire        [DRA_SHIFT_W-1:0] scale_by;
+  wire signed [     WIDE_W-1:0] ceil_add;
+  wire signed [     WIDE_W-1:0] hi_ceil_base;
+  wire signed [     WIDE_W-1:0] lo_scaled;
+  wire signed [     WIDE_W-1:0] hi_scaled;
+  // Clamped to the new range, so the top bits are only sign copies.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [WIDE_W-1:0] lo_rescaled;
-  wire signed [WIDE_W-1:0] hi_rescaled;
+  wire signed [     WIDE_W-1:0] lo_rescaled;
+  wire signed [     WIDE_W-1:0] hi_rescaled;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign lim_hi = cur_lim_hi;
@@ -102,13 +102,14 @@ module dra_debt_bounds #(
 
   // The controller's debt lies in [lo - 1, hi]; floor the low end and ceil
   // the high end when going to a coarser mode, so the range never shrinks.
-  assign new_lo_wide = {{2{new_d_lo[DEBT_W-1]}}, new_d_lo};
-  assign new_hi_wide = {{2{new_d_hi[DEBT_W-1]}}, new_d_hi};
-  assign ctrl_lo_wide = {{2{lo_judged[DEBT_W-1]}}, lo_judged} - WIDE_ONE;
-  assign ctrl_hi_wide = {{2{hi_judged[DEBT_W-1]}}, hi_judged};
+  assign new_lo_wide = {{WIDE_EXT{new_d_lo[DEBT_W-1]}}, new_d_lo};
+  assign new_hi_wide = {{WIDE_EXT{new_d_hi[DEBT_W-1]}}, new_d_hi};
+  assign ctrl_lo_wide = {{WIDE_EXT{lo_judged[DEBT_W-1]}}, lo_judged} - WIDE_ONE;
+  assign ctrl_hi_wide = {{WIDE_EXT{hi_judged[DEBT_W-1]}}, hi_judged};
   assign scale_up = (new_shift >= cur_shift);
   assign scale_by = scale_up ? (new_shift - cur_shift) : (cur_shift - new_shift);
-  assign ceil_add = (scale_by == 2'd2) ? WIDE_THREE : (scale_by == 2'd1) ? WIDE_ONE : {WIDE_W{1'b0}};
+  // Adding the divisor less one before the arithmetic shift rounds up.
+  assign ceil_add = (WIDE_ONE <<< scale_by) - WIDE_ONE;
   assign hi_ceil_base = ctrl_hi_wide + ceil_add;
   assign lo_scaled = scale_up ? (ctrl_lo_wide <<< scale_by) : (ctrl_lo_wide >>> scale_by);
   assign hi_scaled = scale_up ? (ctrl_hi_wide <<< scale_by) : (hi_ceil_base >>> scale_by);

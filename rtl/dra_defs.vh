@@ -24,8 +24,14 @@ localparam DRA_FGR_2X = 2'd1;
 localparam DRA_FGR_4X = 2'd2;
 localparam DRA_FGR_RESERVED = 2'd3;
 localparam DRA_SHIFT_W = 2;
+// Largest shift (4x): a mode change scales a debt by at most 1 << DRA_SHIFT_MAX.
+localparam DRA_SHIFT_MAX = 2;
 
 // Postponement and pull-in limits, in 1x refreshes.
 localparam DRA_LIMIT_W = 4;
 localparam DRA_LIMIT_MAX = 4'd8;
+
+// Column width of the shared decoder. The auditor drops the column, so it is
+// the monitor's width, which every supported ROW_W holds.
+localparam DRA_DEC_COL_W = 10;
 /* verilator lint_on UNUSEDPARAM */
