@@ -33,14 +33,14 @@ Block diagram
 
 ::
 
-   s_ddr_* ─► dra_cmd_in ──── dev_reset, cmd_ref ──────────┬──────────────────┬─────────────┐
+   s_ddr_* ─► dra_cmd_in ──── dev_reset, cmd_ref, cmd_act ─┬──────────────────┬─────────────┐
               (dcm_cmd_decode:     │ cmd_act, cmd_pre,     │                  │             │
                S0 regs, truth      │ cmd_pall, cmd_bank    ▼                  ▼             │
                table)              ▼               dra_interval_timer ─tick─► dra_debt_bounds │
-                             dra_bank_view                 ▲              lo, hi, exact     │
-                             open-bank view                │              overdue, excess,  │
-                             bank_open_evt,                │              lo_raw, hi_raw    │
-                             open_bank                     │                  │             │
+                             dra_bank_view                 ▲   ◄── waiting ─ lo, hi, exact,  │
+                             open-bank view                │              waiting, overdue, │
+                             bank_open_evt,                │              excess, lo_raw,   │
+                             open_bank                     │              hi_raw            │
    cfg_apply, cfg_* ─► dra_config ── tracking, interval, limits, mode, new setting ─┘        │
                              │  applied, config_evt                           │             │
                              ▼                                                ▼             ▼
@@ -93,6 +93,8 @@ port                    dir     width       meaning
 ``debt_lo``             out     DEBT_W      least debt (signed), counted on the auditor's timer
 ``debt_hi``             out     DEBT_W      greatest debt (signed), counted on the auditor's timer
 ``debt_exact``          out     1           ``debt_valid`` and ``debt_lo == debt_hi``
+``debt_waiting``        out     1           the debt is not yet owed: a device reset was seen and no
+                                            REFRESH or ACTIVATE since ("Start of service")
 ``worst_debt``          out     DEBT_W      largest least debt (signed) since the last clear, reset or apply
 ``refresh_count``       out     CNT_W       saturating count of REFRESH commands since the last clear
 ``cfg_applied``         out     1           an apply has been taken since reset
@@ -180,7 +182,7 @@ register group         value after the edge
 configuration          ``cfg_applied`` 0, ``cfg_bad`` 0, tracking (``debt_valid``) 0;
                        shift, interval and limit registers 0
 interval timer         0
-debt bounds            ``debt_lo`` 0, ``debt_hi`` 0, ``debt_exact`` 0
+debt bounds            ``debt_lo`` 0, ``debt_hi`` 0, ``debt_exact`` 0, ``debt_waiting`` 0
 open-bank view         every bank UNKNOWN (``bank_unknown`` all ones, ``bank_open`` 0)
 status                 pulses, sticky flags, the four class counters and
                        ``refresh_count`` 0; ``worst_debt`` = NONE (below); first-error
@@ -200,7 +202,8 @@ stamped with the value ``ts`` holds during its S1 cycle.
 
 *Device reset.* The S0-registered ``s_ddr_reset_n`` low is a device reset
 cycle: the decoder reports DESELECT, so no command acts. Its effects on the
-timer, the bounds and the bank view are in the sections below.
+timer, the bounds and the bank view, and the wait for the start of service
+that follows it, are in the sections below.
 
 Command decode
 ==============
@@ -241,7 +244,8 @@ interval timer                 restarted: 0, so the first S1 cycle after the app
 debt bounds                    rescaled to the new mode and widened for the new timer phase
                                if the debt was tracked and the new setting is valid; the full
                                range if it was not tracked; 0 if the new setting is invalid
-                               ("Debt bounds", apply row)
+                               or the debt is waiting ("Debt bounds", apply rows)
+waiting for service            kept ("Start of service")
 ``worst_debt``                 restarted to NONE (its units may change)
 open-bank view                 kept
 counters, sticky flags,        kept; this cycle's events are raised as usual, judged with
@@ -264,21 +268,23 @@ both limits by it (2x: every ``T/2`` cycles, limits ``2P`` and ``2I``).
 
 *The auditor's timer.* ``dra_interval_timer`` counts down from ``T - 1`` to 0;
 a cycle in which it is 0 is a *tick*: a refresh becomes due on the auditor's
-count. It is held at 0 while the debt is not tracked, in a device reset cycle
-and at an apply edge, so the first S1 cycle after any of these ticks.
+count. It is held at 0 while the debt is not tracked, in a device reset cycle,
+while the debt is waiting for the start of service (below) and at an apply
+edge, so the first S1 cycle after any of these that is tracked and not waiting
+ticks.
 
-==============================================  ===========================================
-S1 cycle (first row that applies)               timer at the end of the cycle
-==============================================  ===========================================
-``rst_n`` low at the edge                       0
-device reset, ``cfg_apply``, or not tracking    0
-timer is 0                                      ``T - 1``
-otherwise                                       timer - 1
-==============================================  ===========================================
+====================================================  ==============================
+S1 cycle (first row that applies)                     timer at the end of the cycle
+====================================================  ==============================
+``rst_n`` low at the edge                             0
+device reset, ``cfg_apply``, waiting, not tracking    0
+timer is 0                                            ``T - 1``
+otherwise                                             timer - 1
+====================================================  ==============================
 
-``tick = tracking && !dev_reset && (timer == 0)``, with ``tracking`` and
-``T`` the registered values in force during the cycle. With ``T = 1`` every
-tracked cycle ticks.
+``tick = tracking && !dev_reset && !waiting && (timer == 0)``, with
+``tracking``, ``waiting`` and ``T`` the registered values in force during the
+cycle. With ``T = 1`` every tracked cycle in service ticks.
 
 *The controller's timer phase.* The controller runs its own interval timer
 with the same period and an unknown, fixed phase. The auditor counts its debt
@@ -289,10 +295,11 @@ controller, at every cycle,
 
     ``D <= A <= D + 1``, hence ``A`` lies in ``[-I, P + 1]``.
 
-A device reset makes this pairing exact: the controller's timer cannot start
-before the release, and the auditor ticks in the first cycle after it. After
-a late attach or an apply the pairing holds by choice of the starting bounds
-(next section), which already span every phase. The bounds ``debt_lo`` and
+After a device reset the pairing starts at the start of service (next
+section), where the auditor's timer starts with the controller's phase
+unknown, as at an apply. After a late attach or an apply the pairing holds by
+choice of the starting bounds ("Debt bounds"), which already span every
+phase. The bounds ``debt_lo`` and
 ``debt_hi`` are bounds on ``A``: the controller's own debt lies in
 ``[debt_lo - 1, debt_hi]``. So:
 
@@ -306,15 +313,63 @@ reported: a controller whose debt is ``P + 1`` only until its next REFRESH,
 within one interval, looks the same as a legal one whose timer lags by that
 much.
 
+Start of service
+================
+
+After a device reset the controller initialises the device before it serves
+it (on DDR3 hundreds of microseconds, many refresh intervals: mode writes,
+calibration, no row opened) and owes no refresh until then. The auditor
+takes the first REFRESH or ACTIVATE after the release as the *start of
+service*: neither is issued to a device that is still initialising, and
+either shows it in use. From the device reset to that command the debt is
+*waiting*: not yet owed, exactly 0. The bounds stay ``(0, 0)``, the timer is
+held at 0, there is no tick, and neither OVERDUE nor EXCESS can fire.
+
+=============================  ==========================================
+S1 cycle (first row)           ``waiting`` after the edge
+=============================  ==========================================
+``rst_n`` low                  0 (late attach: the device is taken as in
+                               service)
+device reset                   1
+REFRESH or ACTIVATE            0
+otherwise                      kept (an apply keeps it)
+=============================  ==========================================
+
+``waiting`` follows the device whether or not the debt is tracked: a device
+reset before the first apply still makes the first valid apply keep the debt
+at 0 and waiting. ``debt_waiting`` shows it from the cycle after the edge.
+
+*The rule the auditor relies on.* The controller's interval timer is running
+by its first REFRESH or ACTIVATE after the release, and started at most one
+interval before it. So at that command the controller owes 0 refreshes, or 1
+if its timer has already ticked: the debt is exact up to the timer phase,
+which the auditor does not see.
+
+*The start-of-service cycle* (an S1 cycle with ``waiting`` registered high
+and a REFRESH or ACTIVATE, while tracked) takes the debt as ``[0, 1]`` before
+its command, moves it by the command (a REFRESH pays one against 0, as
+usual: ``[-1, 0]``), narrows it to the legal debts ``[-I, P]`` and keeps it
+as a range of the controller's debt, as an apply does. The timer restarts at
+0, so the next cycle ticks and the bounds become one more at both ends,
+counted on the auditor's timer ("Debt bounds", steps 6 and 7). With both
+limits above 0 an ACTIVATE leaves ``(1, 2)`` after that tick and a REFRESH
+``(0, 1)``: one value wider than an exact debt, as after an apply with the
+same setting. Nothing is provable in that cycle: the greatest debt after it
+is at least 0.
+
 Debt bounds
 ===========
 
-State: ``lo`` and ``hi`` (signed ``DEBT_W``), ``debt_lo`` and ``debt_hi``.
+State: ``lo`` and ``hi`` (signed ``DEBT_W``), ``debt_lo`` and ``debt_hi``,
+and ``waiting`` ("Start of service"). ``start`` is the start-of-service
+cycle: ``tracking && waiting && (cmd_ref || cmd_act)``.
 In each S1 cycle, with the registered values in force:
 
 1. ``delta = tick - cmd_ref`` (one of -1, 0, +1; a tick and a REFRESH in the
    same cycle cancel).
-2. ``lo_raw = lo + delta``, ``hi_raw = hi + delta`` if tracking, else both 0.
+2. ``lo_raw = lo + delta``, ``hi_raw = hi + delta + start`` if tracking, else
+   both 0 (``start`` adds the one refresh the controller's timer may already
+   have counted; there is no tick while waiting).
 3. ``overdue = tracking && (lo_raw > lim_hi)`` (that is ``lo_raw >= P + 2``).
 4. ``excess = tracking && cmd_ref && (hi_raw < lim_lo)`` (that is
    ``hi_raw <= -I - 1``).
@@ -328,24 +383,32 @@ In each S1 cycle, with the registered values in force:
    otherwise       ``(max(lo_raw, lim_lo), min(hi_raw, lim_hi))``: narrowed
    ==============  ===============================================================
 
-6. The bounds at the end of the cycle, first row that applies:
+6. The controller's debt range at the end of the cycle, ``(c_lo, c_hi)``:
+   ``(lo_j, min(hi_j, lim_hi - 1))`` in the start-of-service cycle (already a
+   range of the controller's debt, narrowed to ``P``), else
+   ``(lo_j - 1, hi_j)`` (its debt lies one below the auditor's count at
+   most).
+
+7. The bounds at the end of the cycle, first row that applies:
 
    ==============================================  ====================================================
    S1 cycle                                        ``(lo, hi)`` after the edge
    ==============================================  ====================================================
    ``rst_n`` low                                   ``(0, 0)``
-   device reset                                    ``(0, 0)``: exact; the first cycle after the release
-                                                   ticks, so the debt is 1 one cycle later
+   device reset                                    ``(0, 0)``: waiting, not yet owed
    ``cfg_apply``, new setting invalid              ``(0, 0)``, not tracked
+   ``cfg_apply``, valid, waiting after the edge    ``(0, 0)``: still not owed, in any mode
    ``cfg_apply``, valid, not tracking before       ``(-I', P')``: the full range of the new setting
-   ``cfg_apply``, valid, tracking before           ``rescale(lo_j, hi_j)`` (below)
+   ``cfg_apply``, valid, tracking before           ``rescale(c_lo, c_hi)`` (below)
+   start of service                                ``(c_lo, c_hi)``; the timer restarts, so the next
+                                                   cycle ticks
    tracking                                        ``(lo_j, hi_j)``
    otherwise                                       ``(0, 0)``
    ==============================================  ====================================================
 
    ``P'``, ``I'``, ``F'`` are the new setting's limits and factor.
    ``debt_exact`` is registered as ``tracking' && (lo' == hi')`` on the new
-   values.
+   values; it is 1 while a tracked debt waits at ``(0, 0)``.
 
 *Narrowing.* A bound that would leave ``[lim_lo, lim_hi]`` without the other
 one leaving it implies a violation that did not provably happen; the
@@ -361,12 +424,12 @@ skipping refreshes is reported once per interval (each tick raises ``lo``
 from ``lim_hi`` to ``lim_hi + 1`` again); one that keeps pulling in is
 reported at every further REFRESH.
 
-*Rescale at an apply.* From ``D`` in ``[lo_j - 1, hi_j]``, with
+*Rescale at an apply.* From ``D`` in ``[c_lo, c_hi]``, with
 ``s = shift' - shift``:
 
-* ``s >= 0``: ``lo_s = (lo_j - 1) * 2**s``, ``hi_s = hi_j * 2**s``;
-* ``s < 0``: ``lo_s = floor((lo_j - 1) / 2**-s)``,
-  ``hi_s = ceil(hi_j / 2**-s)``;
+* ``s >= 0``: ``lo_s = c_lo * 2**s``, ``hi_s = c_hi * 2**s``;
+* ``s < 0``: ``lo_s = floor(c_lo / 2**-s)``,
+  ``hi_s = ceil(c_hi / 2**-s)``;
 * ``lo = clamp(lo_s, -I', P')``, ``hi = clamp(hi_s, -I', P')``.
 
 The result is a range of the controller's debt in the new mode. The timer
@@ -376,19 +439,24 @@ with the same setting therefore widens an exact debt to two values. The
 intermediate values need ``DEBT_W + 2`` bits.
 
 *The full range.* After a late attach (the first valid apply after reset,
-or the first after an invalid one) the bounds are ``(-I', P')``, every legal
+or the first after an invalid one, unless the debt is waiting) the bounds
+are ``(-I', P')``, every legal
 debt, and the next cycle's tick makes them ``(-I' + 1, P' + 1)``. No phase
 assumption is needed: the pairing of the first tick is chosen to match.
 
-*Exact debt.* A device reset sets ``(0, 0)`` while tracked and the release
-ticks. From then on both bounds move together: a tick or a REFRESH moves
-both, a bound can only cross a limit together with the other, and a clamp
-after a report sets both. So the debt stays exact until the next apply. A
-late attach becomes exact only by narrowing.
+*Exact debt.* A device reset makes the debt exact up to the timer phase: it
+is exactly 0 while waiting, and the start of service leaves two values,
+``(x, x + 1)``, the one refresh the controller's timer may already have
+counted (one value where a limit narrows it: a REFRESH with pull-in limit 0,
+an ACTIVATE with postponement limit 0). From then on both bounds move
+together: a tick or a REFRESH moves both, narrowing at a limit makes them
+one, a clamp after a report sets both, and only an apply widens them again.
+A late attach becomes exact only by narrowing.
 
 Invariants: ``lo <= hi`` always; while tracking, ``lim_lo <= lo`` and
-``hi <= lim_hi`` (at an apply edge ``-I' <= lo <= hi <= P'``); while not
-tracking ``lo = hi = 0``.
+``hi <= lim_hi`` (at an apply or start-of-service edge
+``-I' <= lo <= hi <= P'``); while not tracking or while waiting
+``lo = hi = 0``.
 
 Worked example: late attach
 ===========================
@@ -441,10 +509,12 @@ the bounds are ``(-1, 3)`` after the first tick; each further tick raises
 ``lo_raw = 4 > 3``: OVERDUE, clamped to ``(3, 3)``, and again at every
 following tick without a REFRESH.
 
-After a device reset the same controller is exact from the release: the
-bounds are ``(1, 1)`` after the first tick; with no REFRESH, ``lo`` reaches 3
-after the third tick (no error: a controller at its limit whose timer lags)
-and OVERDUE fires at the fourth.
+After a device reset the same controller is exact up to its timer phase: the
+bounds stay ``(0, 0)`` through its initialisation, however many intervals it
+takes; its first ACTIVATE starts the service and the next cycle's tick makes
+them ``(1, 2)``. With no REFRESH the second tick makes them ``(2, 3)``, the
+third ``(3, 3)`` (``hi`` narrowed; no error: a controller at its limit whose
+timer lags), and OVERDUE fires at the fourth.
 
 Open-bank view
 ==============
@@ -536,6 +606,15 @@ the specified behaviour. A violation shorter than one interval of phase
 uncertainty is not provable. A missed command (a glitch on the pins) changes
 the debt by one for ever; a later device reset makes it exact again.
 
+When the controller's service starts is not on the pins either: the auditor
+takes the first REFRESH or ACTIVATE after a device reset and relies on the
+rule of "Start of service". A controller that starts its interval timer more
+than one interval before that command and postpones across the gap carries
+more debt than the auditor counts (an OVERDUE shows late, and a later full
+pull-in can read as EXCESS); one that starts it after that command carries
+less (a later full postponement can read as OVERDUE). A controller that never
+issues a REFRESH or ACTIVATE after a release is never judged for debt.
+
 Units and their interfaces
 ==========================
 
@@ -584,14 +663,15 @@ At an apply all registered values are loaded from the pins, valid or not
 ``cur_interval_m1`` for an invalid setting are whatever the formulas give.
 
 ``dra_interval_timer`` (``INTERVAL_W``): in ``clk``, ``rst_n``,
-``tracking``, ``dev_reset``, ``cfg_apply``, ``cur_interval_m1``; out ``tick``
-(S1).
+``tracking``, ``dev_reset``, ``waiting``, ``cfg_apply``, ``cur_interval_m1``;
+out ``tick`` (S1).
 
 ``dra_debt_bounds`` (``DEBT_W``): in ``clk``, ``rst_n``, ``tracking``,
-``dev_reset``, ``tick``, ``cmd_ref``, ``cfg_apply``, ``new_valid``,
-``new_shift``, ``new_d_hi``, ``new_d_lo``, ``cur_shift``, ``cur_lim_hi``,
-``cur_lim_lo``; out ``debt_lo``, ``debt_hi``, ``debt_exact`` (registered),
-``lo_raw``, ``hi_raw``, ``overdue_evt``, ``excess_evt`` (S1).
+``dev_reset``, ``tick``, ``cmd_ref``, ``cmd_act``, ``cfg_apply``,
+``new_valid``, ``new_shift``, ``new_d_hi``, ``new_d_lo``, ``cur_shift``,
+``cur_lim_hi``, ``cur_lim_lo``; out ``debt_lo``, ``debt_hi``, ``debt_exact``,
+``waiting`` (registered), ``lo_raw``, ``hi_raw``, ``overdue_evt``,
+``excess_evt`` (S1). It owns the waiting flag.
 
 ``dra_bank_view`` (``BANKS``): in ``clk``, ``rst_n``, ``dev_reset``,
 ``applied``, ``cmd_act``, ``cmd_pre``, ``cmd_pall``, ``cmd_ref``,
@@ -608,7 +688,8 @@ bits), ``bank_open_evt``, ``open_bank`` (S1, ``BA_W`` bits).
 ``first_err_ts``. It owns the time stamp.
 
 The top ``ddr_refresh_auditor`` only instantiates and wires: ``debt_valid``
-is ``tracking``, ``cfg_applied`` is ``applied``.
+is ``tracking``, ``debt_waiting`` is ``waiting``, ``cfg_applied`` is
+``applied``.
 
 Verification plan
 =================
@@ -618,13 +699,13 @@ Directed cases (each at the default and the small set where it applies):
 ==================================  ===========================================================
 case                                shows
 ==================================  ===========================================================
-at the postponement limit           after a device reset, no REFRESH until ``lo`` is
-                                    ``lim_hi`` (``P + 1``), then REFRESHes: no error
+at the postponement limit           after a device reset and an ACTIVATE, no REFRESH until
+                                    ``lo`` is ``lim_hi`` (``P + 1``), then REFRESHes: no error
 one refresh beyond                  the same, one more tick without a REFRESH: OVERDUE at that
                                     tick, pulse two cycles after the pins; again one interval
                                     later if still no REFRESH
-pull-in to the limit                after a device reset, REFRESHes until ``hi`` is
-                                    ``lim_lo``: no error
+pull-in to the limit                after a device reset and an ACTIVATE, REFRESHes until
+                                    ``hi`` is ``lim_lo``: no error
 one beyond                          one more REFRESH: EXCESS; again at every further one
 each fine-granularity mode          1x, 2x, 4x: interval ``cfg_interval >> shift``, limits
                                     times the factor, both errors at the scaled figures
@@ -634,8 +715,13 @@ REFRESH with banks UNKNOWN          after a late attach, REFRESH before any PREC
                                     no error; after PRECHARGE_ALL and ACTIVATE: BANK_OPEN
 late attach, narrowing              the worked example: EXCESS only after the bounds narrow;
                                     its OVERDUE mirror
-device reset makes the debt exact   a late attach with a wide range, then a device reset:
-                                    ``(0, 0)`` during it, ``(1, 1)`` after the release
+device reset and start of service   a late attach with a wide range, then a device reset and
+                                    an initialisation of many intervals (NOP, DESELECT,
+                                    MODE_WRITE, PRECHARGE_ALL): ``(0, 0)``, ``debt_waiting``
+                                    and no error throughout; the first ACTIVATE: ``(1, 2)``
+                                    one cycle after it, the first REFRESH: ``(0, 1)``; an apply
+                                    during the wait keeps it; a device reset before the first
+                                    apply keeps the first apply at ``(0, 0)``
 mode change by cfg_apply            1x to 2x and 4x to 1x mid-run: rescale with floor and
                                     ceil, widening, new timer period, new limits
 invalid settings                    mode 3, each limit 9, ``cfg_interval`` 0 and
@@ -656,8 +742,10 @@ Cover points a bench must hit:
 * each class raised; OVERDUE at two consecutive ticks; EXCESS at two
   consecutive REFRESHes; EXCESS and BANK_OPEN in one cycle (capture priority);
   CONFIG in the same cycle as OVERDUE or EXCESS;
-* ``lo`` narrowed; ``hi`` narrowed; exact reached by narrowing; exact after a
-  device reset;
+* ``lo`` narrowed; ``hi`` narrowed; exact reached by narrowing; a wait of
+  more than ``P + I + 2`` intervals; the start of service by a REFRESH and by
+  an ACTIVATE, each at both limits 0; an apply while waiting, tracked and not
+  tracked; a start of service in an apply cycle;
 * a tick and a REFRESH in the same cycle; ``T = 1``; ``lim_lo = 0`` and
   ``lim_hi = 1`` (both limits 0);
 * each mode tracked; every ordered pair of modes across an apply; a rescale
