@@ -70,12 +70,10 @@ module dfs_config #(
       wire [END_W-1:0] end_pin = {1'b0, base_pin} + {1'b0, len_pin};
       wire code_bad = (code_pin < BL_MIN) || (code_pin > BL_MAX);
       wire len_zero = (len_pin == {ADDR_W{1'b0}});
-      // A frame must hold whole bursts: the length's low code bits are zero.
-      wire len_ragged = code_bad ? 1'b0
-          : (code_pin == 3'd1) ? (len_pin[0] != 1'b0)
-          : (code_pin == 3'd2) ? (len_pin[1:0] != 2'b00)
-          : (code_pin == 3'd3) ? (len_pin[2:0] != 3'b000)
-          : (len_pin[3:0] != 4'b0000);
+      // A frame must hold whole bursts: a code's burst is 2**code beats, so
+      // the length's low code bits are zero.
+      wire [BEAT_BITS-1:0] burst_mask = ~({BEAT_BITS{1'b1}} << code_pin);
+      wire len_ragged = !code_bad && ((len_pin[BEAT_BITS-1:0] & burst_mask) != {BEAT_BITS{1'b0}});
       // end may equal 2**ADDR_W (region up to the top), never exceed it.
       wire end_over = end_pin[ADDR_W] && (end_pin[ADDR_W-1:0] != {ADDR_W{1'b0}});
       assign pin_end[stream*END_W+:END_W] = end_pin;

@@ -23,8 +23,10 @@ localparam BL_MIN = 3'd1;
 localparam BL_MAX = 3'd4;
 localparam REASON_W = 4;
 
-// Beats of one burst, the largest being 16.
-localparam STEP_W = 5;
+// A code's burst is 2**code beats: the longest spans BEAT_BITS low address
+// bits, and its beat count needs one bit more.
+localparam BEAT_BITS = BL_MAX;
+localparam STEP_W = BEAT_BITS + 1;
 
 // Address maps: how bank, row and column form the linear beat address.
 localparam MAP_ROW_BANK_COL = 1'b0;
