@@ -43,6 +43,7 @@ module dfs_region_match #(
 
   localparam END_W = ADDR_W + 1;
   localparam [STEP_W-1:0] STEP_ZERO = {STEP_W{1'b0}};
+  localparam [STEP_W-1:0] STEP_ONE = {{(STEP_W - 1) {1'b0}}, 1'b1};
 
   // S1, combinational on the T registers and the configuration in force.
   wire [STREAMS-1:0] cand;
@@ -70,17 +71,15 @@ module dfs_region_match #(
   // S2.
   wire [  END_W-1:0] next_addr;
 
-  // Beats of a burst-length code, 0 for a code that is no length.
+  // Beats of a burst-length code, 2**code, and 0 for a code that is no length.
   function [STEP_W-1:0] beats_of;
     input [BL_W-1:0] code;
     begin
-      case (code)
-        3'd1: beats_of = 5'd2;
-        3'd2: beats_of = 5'd4;
-        3'd3: beats_of = 5'd8;
-        3'd4: beats_of = 5'd16;
-        default: beats_of = STEP_ZERO;
-      endcase
+      if ((code >= BL_MIN) && (code <= BL_MAX)) begin
+        beats_of = STEP_ONE << code;
+      end else begin
+        beats_of = STEP_ZERO;
+      end
     end
   endfunction
 
