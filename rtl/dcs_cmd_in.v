@@ -26,30 +26,31 @@ module dcs_cmd_in #(
 );
 
   `include "dcm_defs.vh"
+  `include "dcs_defs.vh"
 
   // The decoder's column, mode-field and strobe outputs carry nothing a
   // spacing rule needs; its data strobes are not tapped by this block.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ROW_W-1:0] dec_row;
-  wire [      9:0] dec_col;
-  wire             dec_mr0;
-  wire [      2:0] dec_mode_bl;
-  wire [      3:0] dec_mode_rl;
-  wire [      3:0] dec_mode_wl;
-  wire             dec_mode_reserved;
-  wire             dec_wr_strobe;
-  wire             dec_rd_strobe;
+  wire [    ROW_W-1:0] dec_row;
+  wire [DEC_COL_W-1:0] dec_col;
+  wire                 dec_mr0;
+  wire [     BL_W-1:0] dec_mode_bl;
+  wire [    LAT_W-1:0] dec_mode_rl;
+  wire [    LAT_W-1:0] dec_mode_wl;
+  wire                 dec_mode_reserved;
+  wire                 dec_wr_strobe;
+  wire                 dec_rd_strobe;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The spacing checker taps the command pins only: the decoder's strobe
   // inputs are held low so its S0 strobe flops stay constant.
-  wire             no_strobe;
+  wire                 no_strobe;
   assign no_strobe = 1'b0;
 
   dcm_cmd_decode #(
       .BA_W (BA_W),
       .ROW_W(ROW_W),
-      .COL_W(10)
+      .COL_W(DEC_COL_W)
   ) u_decode (
       .clk               (clk),
       .s_ddr_reset_n     (s_ddr_reset_n),

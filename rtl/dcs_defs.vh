@@ -35,4 +35,8 @@ localparam CLASS_OVERFLOW = 15;
 
 // Activates held for the four-activate window.
 localparam FAW_ACTS = 4;
+
+// Column width of the shared decoder. No rule uses the column, so it is the
+// monitor's width, which every supported ROW_W holds.
+localparam DEC_COL_W = 10;
 /* verilator lint_on UNUSEDPARAM */
