@@ -32,6 +32,7 @@ module ddr_refresh_auditor #(
     output wire [       DEBT_W-1:0] debt_lo,
     output wire [       DEBT_W-1:0] debt_hi,
     output wire                     debt_exact,
+    output wire                     debt_waiting,
     output wire [       DEBT_W-1:0] worst_debt,
     output wire [        CNT_W-1:0] refresh_count,
     output wire                     cfg_applied,
@@ -81,6 +82,7 @@ module ddr_refresh_auditor #(
 
   // Timer, bounds and bank view towards the status unit.
   wire                   tick;
+  wire                   waiting;
   wire [     DEBT_W-1:0] lo_raw;
   wire [     DEBT_W-1:0] hi_raw;
   wire                   overdue_evt;
@@ -140,6 +142,7 @@ module ddr_refresh_auditor #(
       .rst_n          (rst_n),
       .tracking       (tracking),
       .dev_reset      (dev_reset),
+      .waiting        (waiting),
       .cfg_apply      (cfg_apply),
       .cur_interval_m1(cur_interval_m1),
       .tick           (tick)
@@ -154,6 +157,7 @@ module ddr_refresh_auditor #(
       .dev_reset  (dev_reset),
       .tick       (tick),
       .cmd_ref    (cmd_ref),
+      .cmd_act    (cmd_act),
       .cfg_apply  (cfg_apply),
       .new_valid  (new_valid),
       .new_shift  (new_shift),
@@ -165,6 +169,7 @@ module ddr_refresh_auditor #(
       .debt_lo    (debt_lo),
       .debt_hi    (debt_hi),
       .debt_exact (debt_exact),
+      .waiting    (waiting),
       .lo_raw     (lo_raw),
       .hi_raw     (hi_raw),
       .overdue_evt(overdue_evt),
@@ -224,7 +229,8 @@ module ddr_refresh_auditor #(
       .first_err_ts   (first_err_ts)
   );
 
-  assign debt_valid  = tracking;
-  assign cfg_applied = applied;
+  assign debt_valid   = tracking;
+  assign debt_waiting = waiting;
+  assign cfg_applied  = applied;
 
 endmodule

@@ -1,5 +1,6 @@
 // dra_debt_bounds: the least and the greatest refresh debt counted on the
-// auditor's timer. Moves both by each tick and REFRESH, judges OVERDUE and
+// auditor's timer. Holds the debt at 0 from a device reset to the start of
+// service, moves both bounds by each tick and REFRESH, judges OVERDUE and
 // EXCESS at the ends that prove them, narrows and clamps to the limits, and
 // rescales to the new mode at an apply.
 module dra_debt_bounds #(
@@ -11,6 +12,7 @@ module dra_debt_bounds #(
     input  wire              dev_reset,
     input  wire              tick,
     input  wire              cmd_ref,
+    input  wire              cmd_act,
     input  wire              cfg_apply,
     input  wire              new_valid,
     input  wire [       1:0] new_shift,
@@ -22,6 +24,7 @@ module dra_debt_bounds #(
     output wire [DEBT_W-1:0] debt_lo,
     output wire [DEBT_W-1:0] debt_hi,
     output wire              debt_exact,
+    output wire              waiting,
     output wire [DEBT_W-1:0] lo_raw,
     output wire [DEBT_W-1:0] hi_raw,
     output wire              overdue_evt,
@@ -41,6 +44,11 @@ module dra_debt_bounds #(
   reg signed  [     DEBT_W-1:0] lo_reg;
   reg signed  [     DEBT_W-1:0] hi_reg;
   reg                           exact_reg;
+  reg                           waiting_reg;
+  wire                          waiting_next;
+  wire                          service_cmd;
+  wire                          start;
+  wire signed [     DEBT_W-1:0] start_add;
   reg signed  [     DEBT_W-1:0] lo_next;
   reg signed  [     DEBT_W-1:0] hi_next;
   wire                          tracking_next;
@@ -54,6 +62,8 @@ module dra_debt_bounds #(
   wire                          excess;
   reg signed  [     DEBT_W-1:0] lo_judged;
   reg signed  [     DEBT_W-1:0] hi_judged;
+  wire signed [     DEBT_W-1:0] ctrl_lo;
+  wire signed [     DEBT_W-1:0] ctrl_hi;
 
   // Rescale at an apply: controller debt range, shifted to the new mode.
   wire signed [     WIDE_W-1:0] new_lo_wide;
@@ -75,10 +85,18 @@ module dra_debt_bounds #(
   assign lim_hi = cur_lim_hi;
   assign lim_lo = cur_lim_lo;
 
-  // A tick and a REFRESH in the same cycle cancel.
+  // A controller owes no refresh while it initialises the device: the first
+  // REFRESH or ACTIVATE after a device reset starts its service.
+  assign service_cmd = cmd_ref || cmd_act;
+  assign start = tracking && waiting_reg && service_cmd;
+  assign waiting_next = dev_reset || (waiting_reg && !service_cmd);
+
+  // A tick and a REFRESH in the same cycle cancel. At the start of service
+  // the controller's timer may already have counted one refresh.
   assign delta = (tick && !cmd_ref) ? DEBT_ONE : (cmd_ref && !tick) ? DEBT_MINUS_ONE : DEBT_ZERO;
+  assign start_add = start ? DEBT_ONE : DEBT_ZERO;
   assign lo_moved = tracking ? lo_reg + delta : DEBT_ZERO;
-  assign hi_moved = tracking ? hi_reg + delta : DEBT_ZERO;
+  assign hi_moved = tracking ? hi_reg + delta + start_add : DEBT_ZERO;
 
   // Only a violation that holds at both ends is provable: the least count
   // above the lagging limit, or the greatest below the pull-in limit.
@@ -100,12 +118,18 @@ module dra_debt_bounds #(
     end
   end
 
-  // The controller's debt lies in [lo - 1, hi]; floor the low end and ceil
-  // the high end when going to a coarser mode, so the range never shrinks.
+  // The controller's debt lies in [lo - 1, hi] on the auditor's count; at the
+  // start of service the judged range is already the controller's, and a
+  // legal controller holds at most the postponement limit (lim_hi - 1).
+  assign ctrl_lo = start ? lo_judged : lo_judged - DEBT_ONE;
+  assign ctrl_hi = (start && (hi_judged == lim_hi)) ? lim_hi - DEBT_ONE : hi_judged;
+
+  // Floor the low end and ceil the high end when going to a coarser mode, so
+  // the range never shrinks.
   assign new_lo_wide = {{WIDE_EXT{new_d_lo[DEBT_W-1]}}, new_d_lo};
   assign new_hi_wide = {{WIDE_EXT{new_d_hi[DEBT_W-1]}}, new_d_hi};
-  assign ctrl_lo_wide = {{WIDE_EXT{lo_judged[DEBT_W-1]}}, lo_judged} - WIDE_ONE;
-  assign ctrl_hi_wide = {{WIDE_EXT{hi_judged[DEBT_W-1]}}, hi_judged};
+  assign ctrl_lo_wide = {{WIDE_EXT{ctrl_lo[DEBT_W-1]}}, ctrl_lo};
+  assign ctrl_hi_wide = {{WIDE_EXT{ctrl_hi[DEBT_W-1]}}, ctrl_hi};
   assign scale_up = (new_shift >= cur_shift);
   assign scale_by = scale_up ? (new_shift - cur_shift) : (cur_shift - new_shift);
   // Adding the divisor less one before the arithmetic shift rounds up.
@@ -118,13 +142,17 @@ module dra_debt_bounds #(
   assign hi_rescaled = (hi_scaled < new_lo_wide) ? new_lo_wide
                      : (hi_scaled > new_hi_wide) ? new_hi_wide : hi_scaled;
 
-  // Device reset makes the debt exact; an apply restarts from the full range
-  // when nothing was tracked before.
+  // A device reset makes the debt 0 until the start of service, which keeps
+  // the controller's range while the timer restarts; an apply restarts from
+  // the full range when nothing was tracked before.
   always @* begin
     if (dev_reset) begin
       lo_next = DEBT_ZERO;
       hi_next = DEBT_ZERO;
     end else if (cfg_apply && !new_valid) begin
+      lo_next = DEBT_ZERO;
+      hi_next = DEBT_ZERO;
+    end else if (cfg_apply && waiting_next) begin
       lo_next = DEBT_ZERO;
       hi_next = DEBT_ZERO;
     end else if (cfg_apply && !tracking) begin
@@ -133,6 +161,9 @@ module dra_debt_bounds #(
     end else if (cfg_apply) begin
       lo_next = lo_rescaled[DEBT_W-1:0];
       hi_next = hi_rescaled[DEBT_W-1:0];
+    end else if (start) begin
+      lo_next = ctrl_lo;
+      hi_next = ctrl_hi;
     end else if (tracking) begin
       lo_next = lo_judged;
       hi_next = hi_judged;
@@ -146,19 +177,22 @@ module dra_debt_bounds #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      lo_reg    <= DEBT_ZERO;
-      hi_reg    <= DEBT_ZERO;
-      exact_reg <= 1'b0;
+      lo_reg      <= DEBT_ZERO;
+      hi_reg      <= DEBT_ZERO;
+      exact_reg   <= 1'b0;
+      waiting_reg <= 1'b0;
     end else begin
-      lo_reg    <= lo_next;
-      hi_reg    <= hi_next;
-      exact_reg <= tracking_next && (lo_next == hi_next);
+      lo_reg      <= lo_next;
+      hi_reg      <= hi_next;
+      exact_reg   <= tracking_next && (lo_next == hi_next);
+      waiting_reg <= waiting_next;
     end
   end
 
   assign debt_lo     = lo_reg;
   assign debt_hi     = hi_reg;
   assign debt_exact  = exact_reg;
+  assign waiting     = waiting_reg;
   assign lo_raw      = lo_moved;
   assign hi_raw      = hi_moved;
   assign overdue_evt = overdue;

@@ -1,6 +1,7 @@
 // dra_interval_timer: the auditor's own refresh-interval timer. Ticks once
-// per effective interval while the debt is tracked; held at 0 while it is not,
-// during device reset and at an apply, so the next cycle ticks.
+// per effective interval while the debt is tracked and owed; held at 0 while it
+// is not, during device reset, until the start of service and at an apply, so
+// the next cycle ticks.
 module dra_interval_timer #(
     parameter INTERVAL_W = 16
 ) (
@@ -8,6 +9,7 @@ module dra_interval_timer #(
     input  wire                  rst_n,
     input  wire                  tracking,
     input  wire                  dev_reset,
+    input  wire                  waiting,
     input  wire                  cfg_apply,
     input  wire [INTERVAL_W-1:0] cur_interval_m1,
     output wire                  tick
@@ -22,10 +24,10 @@ module dra_interval_timer #(
 
   assign timer_zero = (timer_reg == TIMER_ZERO);
 
-  // Restarting at 0 puts the first due refresh in the first cycle after a
-  // device reset release or an apply: the earliest the controller can owe it.
+  // Restarting at 0 puts the first due refresh in the first cycle after the
+  // start of service or an apply: the earliest the controller can owe it.
   always @* begin
-    if (dev_reset || cfg_apply || !tracking) begin
+    if (dev_reset || cfg_apply || !tracking || waiting) begin
       timer_next = TIMER_ZERO;
     end else if (timer_zero) begin
       timer_next = cur_interval_m1;
@@ -42,6 +44,6 @@ module dra_interval_timer #(
     end
   end
 
-  assign tick = tracking && !dev_reset && timer_zero;
+  assign tick = tracking && !dev_reset && !waiting && timer_zero;
 
 endmodule

@@ -1,7 +1,8 @@
 // dra_debt_bounds_checker: the least bound never above the greatest, both in
 // their declared range, a violation only when it holds at both ends (and
-// never hidden when it does), narrowing, clamping and the apply rescale
-// recomputed here in integer arithmetic from the specification's rules.
+// never hidden when it does), the wait for the start of service, narrowing,
+// clamping and the apply rescale recomputed here in integer arithmetic from
+// the specification's rules.
 module dra_debt_bounds_checker #(
     parameter int DEBT_W = 7
 ) (
@@ -11,6 +12,7 @@ module dra_debt_bounds_checker #(
     input logic              dev_reset,
     input logic              tick,
     input logic              cmd_ref,
+    input logic              cmd_act,
     input logic              cfg_apply,
     input logic              new_valid,
     input logic [       1:0] new_shift,
@@ -22,6 +24,7 @@ module dra_debt_bounds_checker #(
     input logic [DEBT_W-1:0] debt_lo,
     input logic [DEBT_W-1:0] debt_hi,
     input logic              debt_exact,
+    input logic              waiting,
     input logic [DEBT_W-1:0] lo_raw,
     input logic [DEBT_W-1:0] hi_raw,
     input logic              overdue_evt,
@@ -30,8 +33,8 @@ module dra_debt_bounds_checker #(
 
   // Every value as a plain integer, so the arithmetic below cannot wrap.
   int lo, hi, lim_hi, lim_lo, raw_lo, raw_hi, delta;
-  int judged_lo, judged_hi, rescaled_lo, rescaled_hi, d_hi, d_lo;
-  logic expect_overdue, expect_excess;
+  int judged_lo, judged_hi, rescaled_lo, rescaled_hi, d_hi, d_lo, ctrl_lo, ctrl_hi;
+  logic expect_overdue, expect_excess, start, expect_waiting;
 
   function automatic int floor_div(int value, int divisor);
     return (value >= 0) ? value / divisor : -((-value + divisor - 1) / divisor);
@@ -49,8 +52,11 @@ module dra_debt_bounds_checker #(
     d_hi = int'($signed(new_d_hi));
     d_lo = int'($signed(new_d_lo));
     delta = int'(tick) - int'(cmd_ref);
+    // The start of service takes the debt as 0 or 1 before its command.
+    start = tracking && waiting && (cmd_ref || cmd_act);
+    expect_waiting = dev_reset || (waiting && !(cmd_ref || cmd_act));
     raw_lo = tracking ? lo + delta : 0;
-    raw_hi = tracking ? hi + delta : 0;
+    raw_hi = tracking ? hi + delta + int'(start) : 0;
     expect_overdue = tracking && (raw_lo > lim_hi);
     expect_excess = tracking && cmd_ref && (raw_hi < lim_lo);
     if (expect_overdue) begin
@@ -63,36 +69,45 @@ module dra_debt_bounds_checker #(
       judged_lo = (raw_lo < lim_lo) ? lim_lo : raw_lo;
       judged_hi = (raw_hi > lim_hi) ? lim_hi : raw_hi;
     end
-    // The controller's debt lies in [lo - 1, hi]; scale it to the new mode.
+    // The controller's debt: one below the auditor's count at most, or at the
+    // start of service the judged range itself, legal up to lim_hi - 1.
+    ctrl_lo = start ? judged_lo : judged_lo - 1;
+    ctrl_hi = (start && (judged_hi > lim_hi - 1)) ? lim_hi - 1 : judged_hi;
+    // Scaled to the new mode.
     if (new_shift >= cur_shift) begin
-      rescaled_lo = (judged_lo - 1) * (1 << (new_shift - cur_shift));
-      rescaled_hi = judged_hi * (1 << (new_shift - cur_shift));
+      rescaled_lo = ctrl_lo * (1 << (new_shift - cur_shift));
+      rescaled_hi = ctrl_hi * (1 << (new_shift - cur_shift));
     end else begin
-      rescaled_lo = floor_div(judged_lo - 1, 1 << (cur_shift - new_shift));
-      rescaled_hi = -floor_div(-judged_hi, 1 << (cur_shift - new_shift));
+      rescaled_lo = floor_div(ctrl_lo, 1 << (cur_shift - new_shift));
+      rescaled_hi = -floor_div(-ctrl_hi, 1 << (cur_shift - new_shift));
     end
     rescaled_lo = clamp(rescaled_lo, d_lo, d_hi);
     rescaled_hi = clamp(rescaled_hi, d_lo, d_hi);
   end
 
   logic past_rst_n, past_tracking, past_dev_reset, past_apply, past_new_valid;
+  logic past_start, past_expect_waiting;
   int past_judged_lo, past_judged_hi, past_rescaled_lo, past_rescaled_hi, past_lo, past_hi;
-  int past_d_lo, past_d_hi;
+  int past_d_lo, past_d_hi, past_ctrl_lo, past_ctrl_hi;
 
   always_ff @(posedge clk) begin
-    past_rst_n       <= rst_n;
-    past_tracking    <= tracking;
-    past_dev_reset   <= dev_reset;
-    past_apply       <= cfg_apply;
-    past_new_valid   <= new_valid;
-    past_judged_lo   <= judged_lo;
-    past_judged_hi   <= judged_hi;
-    past_rescaled_lo <= rescaled_lo;
-    past_rescaled_hi <= rescaled_hi;
-    past_lo          <= lo;
-    past_hi          <= hi;
-    past_d_lo        <= d_lo;
-    past_d_hi        <= d_hi;
+    past_rst_n          <= rst_n;
+    past_tracking       <= tracking;
+    past_dev_reset      <= dev_reset;
+    past_apply          <= cfg_apply;
+    past_new_valid      <= new_valid;
+    past_judged_lo      <= judged_lo;
+    past_judged_hi      <= judged_hi;
+    past_rescaled_lo    <= rescaled_lo;
+    past_rescaled_hi    <= rescaled_hi;
+    past_lo             <= lo;
+    past_hi             <= hi;
+    past_d_lo           <= d_lo;
+    past_d_hi           <= d_hi;
+    past_start          <= start;
+    past_expect_waiting <= expect_waiting;
+    past_ctrl_lo        <= ctrl_lo;
+    past_ctrl_hi        <= ctrl_hi;
   end
 
   wire run = past_rst_n && !past_dev_reset && !past_apply;
@@ -136,12 +151,12 @@ module dra_debt_bounds_checker #(
   // greatest is below the pull-in limit after a REFRESH; and never hidden.
   a_overdue_provable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      overdue_evt |-> tracking && tick && !cmd_ref && (lo + 1 > lim_hi))
+      overdue_evt |-> tracking && !waiting && tick && !cmd_ref && (lo + 1 > lim_hi))
   else $error("dra_debt_bounds: OVERDUE with least bound %0d, limit %0d", lo, lim_hi);
 
   a_excess_provable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      excess_evt |-> tracking && cmd_ref && !tick && (hi - 1 < lim_lo))
+      excess_evt |-> tracking && !waiting && cmd_ref && !tick && (hi - 1 < lim_lo))
   else $error("dra_debt_bounds: EXCESS with greatest bound %0d, limit %0d", hi, lim_lo);
 
   a_violation_not_hidden :
@@ -158,7 +173,7 @@ module dra_debt_bounds_checker #(
 
   a_next_tracked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      run && past_tracking |-> (lo == past_judged_lo) && (hi == past_judged_hi))
+      run && past_tracking && !past_start |-> (lo == past_judged_lo) && (hi == past_judged_hi))
   else
     $error(
         "dra_debt_bounds: bounds %0d..%0d, expected %0d..%0d",
@@ -174,6 +189,42 @@ module dra_debt_bounds_checker #(
           && (past_hi - hi <= 1))
   else $error("dra_debt_bounds: bounds jumped from %0d..%0d to %0d..%0d", past_lo, past_hi, lo, hi);
 
+  // From a device reset to the start of service the debt is 0, not owed.
+  a_waiting_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_rst_n |-> waiting == past_expect_waiting)
+  else $error("dra_debt_bounds: waiting %b, expected %b", waiting, past_expect_waiting);
+
+  a_waiting_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !past_rst_n |-> !waiting)
+  else $error("dra_debt_bounds: waiting after a block reset");
+
+  a_waiting_holds_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) waiting |-> (lo == 0) && (hi == 0))
+  else $error("dra_debt_bounds: bounds %0d..%0d while waiting", lo, hi);
+
+  a_no_judgement_while_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) waiting |-> !overdue_evt && !excess_evt)
+  else $error("dra_debt_bounds: OVERDUE or EXCESS before the start of service");
+
+  a_start_of_service :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run && past_start |-> (lo == past_ctrl_lo) && (hi == past_ctrl_hi))
+  else
+    $error(
+        "dra_debt_bounds: bounds %0d..%0d after the start of service, expected %0d..%0d",
+        lo,
+        hi,
+        past_ctrl_lo,
+        past_ctrl_hi
+    );
+
+  // Legal at the start of service: never more than the postponement limit.
+  a_start_in_legal_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run && past_start |-> (lo >= lim_lo) && (hi <= lim_hi - 1) && (lo <= hi))
+  else $error("dra_debt_bounds: bounds %0d..%0d after the start of service", lo, hi);
+
   a_device_reset_exact :
   assert property (@(posedge clk) disable iff (!rst_n) past_rst_n && past_dev_reset |-> (lo == 0) && (hi == 0))
   else $error("dra_debt_bounds: bounds %0d..%0d after a device reset cycle", lo, hi);
@@ -181,7 +232,7 @@ module dra_debt_bounds_checker #(
   a_apply_full_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       past_rst_n && !past_dev_reset && past_apply && past_new_valid && !past_tracking
-      |-> (lo == past_d_lo) && (hi == past_d_hi))
+          && !past_expect_waiting |-> (lo == past_d_lo) && (hi == past_d_hi))
   else
     $error(
         "dra_debt_bounds: bounds %0d..%0d after a first apply, range %0d..%0d",
@@ -194,7 +245,7 @@ module dra_debt_bounds_checker #(
   a_apply_rescale :
   assert property (@(posedge clk) disable iff (!rst_n)
       past_rst_n && !past_dev_reset && past_apply && past_new_valid && past_tracking
-      |-> (lo == past_rescaled_lo) && (hi == past_rescaled_hi))
+          && !past_expect_waiting |-> (lo == past_rescaled_lo) && (hi == past_rescaled_hi))
   else
     $error(
         "dra_debt_bounds: bounds %0d..%0d after a rescale, expected %0d..%0d",
@@ -207,7 +258,7 @@ module dra_debt_bounds_checker #(
   // Meaningful in a four-state simulator or on a netlist.
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) past_rst_n |-> !$isunknown(
-      {debt_lo, debt_hi, debt_exact, overdue_evt, excess_evt}
+      {debt_lo, debt_hi, debt_exact, waiting, overdue_evt, excess_evt}
   ))
   else $error("dra_debt_bounds: unknown bound or event after reset");
 
@@ -227,6 +278,18 @@ module dra_debt_bounds_checker #(
   c_rescale_clamped :
   cover property (@(posedge clk) disable iff (!rst_n)
       cfg_apply && new_valid && tracking && !dev_reset && (rescaled_hi == d_hi) && (judged_hi > 0));
+  c_start_by_refresh :
+  cover property (@(posedge clk) disable iff (!rst_n) start && cmd_ref);
+  c_start_by_activate :
+  cover property (@(posedge clk) disable iff (!rst_n) start && cmd_act);
+  c_start_limits_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) start && (lim_lo == 0) && (lim_hi == 1));
+  c_start_in_apply :
+  cover property (@(posedge clk) disable iff (!rst_n) start && cfg_apply && new_valid);
+  c_apply_while_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n) waiting && cfg_apply && new_valid && !start);
+  c_apply_waiting_untracked :
+  cover property (@(posedge clk) disable iff (!rst_n) waiting && cfg_apply && new_valid && !tracking);
   c_rescale_down :
   cover property (@(posedge clk) disable iff (!rst_n)
       cfg_apply && new_valid && tracking && !dev_reset && (new_shift < cur_shift));

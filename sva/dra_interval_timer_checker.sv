@@ -8,6 +8,7 @@ module dra_interval_timer_checker #(
     input logic                  rst_n,
     input logic                  tracking,
     input logic                  dev_reset,
+    input logic                  waiting,
     input logic                  cfg_apply,
     input logic [INTERVAL_W-1:0] cur_interval_m1,
     input logic                  tick
@@ -19,8 +20,8 @@ module dra_interval_timer_checker #(
   logic restart;
   always_comb begin
     period   = int'(cur_interval_m1) + 1;
-    eligible = tracking && !dev_reset;
-    restart  = !tracking || dev_reset || cfg_apply;
+    eligible = tracking && !dev_reset && !waiting;
+    restart  = !tracking || dev_reset || waiting || cfg_apply;
   end
 
   // Cycles since the last tick with no restart between (0: none counted), and
@@ -29,8 +30,10 @@ module dra_interval_timer_checker #(
   logic after_restart;
   int   window_ticks;
   int   window_cycles;
+  logic after_wait;
 
   always_ff @(posedge clk) begin
+    after_wait <= waiting;
     if (!rst_n || restart) begin
       since_tick    <= 0;
       after_restart <= 1'b1;
@@ -58,7 +61,7 @@ module dra_interval_timer_checker #(
 
   a_tick_only_when_eligible :
   assert property (@(posedge clk) disable iff (!rst_n) tick |-> eligible)
-  else $error("dra_interval_timer: tick while not tracked or in device reset");
+  else $error("dra_interval_timer: tick while not tracked, in device reset or waiting");
 
   a_first_tick_after_restart :
   assert property (@(posedge clk) disable iff (!rst_n) eligible && after_restart |-> tick)
@@ -92,6 +95,8 @@ module dra_interval_timer_checker #(
   cover property (@(posedge clk) disable iff (!rst_n) tick && (period == 1));
   c_tick_after_full_interval :
   cover property (@(posedge clk) disable iff (!rst_n) tick && !after_restart && (period > 1));
+  c_first_tick_after_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) tick && after_restart && after_wait);
   c_restart_mid_interval :
   cover property (@(posedge clk) disable iff (!rst_n)
       tracking && cfg_apply && (since_tick > 1) && (since_tick < period));
