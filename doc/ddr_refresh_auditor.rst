@@ -223,7 +223,13 @@ CONFIG error:
 
 * ``cfg_fgr_mode`` is 0, 1 or 2;
 * ``cfg_postpone_limit <= 8`` and ``cfg_pullin_limit <= 8``;
-* the effective interval ``T = cfg_interval >> shift`` is at least 1.
+* the effective interval ``T = cfg_interval >> shift`` is at least 1;
+* in 2x and 4x, ``cfg_interval`` is a multiple of the factor (its low
+  ``shift`` bits are 0), so that ``T`` is the mode's interval exactly.
+
+A truncated ``T`` would run ahead of the controller's interval by the
+remainder every interval: a legal controller would in time read as OVERDUE,
+a setting the auditor cannot judge exactly.
 
 With factor ``F = 1 << shift``, ``P = cfg_postpone_limit * F`` and
 ``I = cfg_pullin_limit * F`` are the limits in refreshes of the mode. The
@@ -724,9 +730,11 @@ device reset and start of service   a late attach with a wide range, then a devi
                                     apply keeps the first apply at ``(0, 0)``
 mode change by cfg_apply            1x to 2x and 4x to 1x mid-run: rescale with floor and
                                     ceil, widening, new timer period, new limits
-invalid settings                    mode 3, each limit 9, ``cfg_interval`` 0 and
-                                    ``cfg_interval < 4`` at 4x: CONFIG, not tracked, then a
-                                    valid apply restarts from the full range
+invalid settings                    mode 3, each limit 9, ``cfg_interval`` 0,
+                                    ``cfg_interval < 4`` at 4x, an odd ``cfg_interval`` at 2x
+                                    and one not a multiple of 4 at 4x (each remainder 1 to
+                                    3): CONFIG, not tracked, then a valid apply restarts from
+                                    the full range
 clear_sticky in a violation cycle   sticky 1, count 1, first error captured from that cycle
 long legal traffic                  random legal controller behaviour (any phase, any debt in
                                     range): zero errors
@@ -750,7 +758,8 @@ Cover points a bench must hit:
   ``lim_hi = 1`` (both limits 0);
 * each mode tracked; every ordered pair of modes across an apply; a rescale
   that clamps; an apply in a device reset cycle; an apply while not tracking;
-* each invalid-setting reason;
+* each invalid-setting reason, the interval remainder at 2x and at 4x among
+  them;
 * every bank-view transition (UNKNOWN, CLOSED, OPEN to each reachable state);
   REFRESH with UNKNOWN banks only;
 * ``clear_sticky`` with and without an event in the same cycle; every counter
