@@ -37,6 +37,7 @@ module dra_config #(
   wire                   mode_reserved;
   wire [DRA_SHIFT_W-1:0] shift_pins;
   wire [ INTERVAL_W-1:0] interval_eff;
+  wire                   interval_whole;
   wire [     DEBT_W-1:0] postpone_wide;
   wire [     DEBT_W-1:0] pullin_wide;
   wire [     DEBT_W-1:0] postpone_eff;
@@ -55,6 +56,9 @@ module dra_config #(
   assign mode_reserved = (cfg_fgr_mode == DRA_FGR_RESERVED);
   assign shift_pins = mode_reserved ? SHIFT_ZERO : cfg_fgr_mode;
   assign interval_eff = cfg_interval >> shift_pins;
+  // A remainder dropped by the shift would drift from the controller's
+  // interval every interval, so only a whole multiple can be judged.
+  assign interval_whole = ((interval_eff << shift_pins) == cfg_interval);
 
   // Limits in refreshes of the mode: the 1x figure times the mode factor.
   assign postpone_wide = {{(DEBT_W - DRA_LIMIT_W) {1'b0}}, cfg_postpone_limit};
@@ -62,9 +66,11 @@ module dra_config #(
   assign postpone_eff = postpone_wide << shift_pins;
   assign pullin_eff = pullin_wide << shift_pins;
 
-  // A zero interval or a limit beyond the specification's cannot be judged.
+  // A zero or truncated interval or a limit beyond the specification's cannot
+  // be judged.
   assign new_valid = !mode_reserved && (cfg_postpone_limit <= DRA_LIMIT_MAX)
-                     && (cfg_pullin_limit <= DRA_LIMIT_MAX) && (interval_eff != INTERVAL_ZERO);
+                     && (cfg_pullin_limit <= DRA_LIMIT_MAX) && (interval_eff != INTERVAL_ZERO)
+                     && interval_whole;
   assign new_shift = shift_pins;
   assign new_d_hi = postpone_eff;
   assign new_d_lo = DEBT_ZERO - pullin_eff;

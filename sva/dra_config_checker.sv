@@ -37,7 +37,8 @@ module dra_config_checker #(
     expect_shift = (cfg_fgr_mode == 2'd3) ? 2'd0 : cfg_fgr_mode;
     expect_interval = cfg_interval >> expect_shift;
     expect_valid    = (cfg_fgr_mode != 2'd3) && (cfg_postpone_limit <= 4'd8)
-                      && (cfg_pullin_limit <= 4'd8) && (expect_interval != '0);
+                      && (cfg_pullin_limit <= 4'd8) && (expect_interval != '0)
+                      && (int'(cfg_interval) % (1 << expect_shift) == 0);
     expect_d_hi = int'(cfg_postpone_limit) * (1 << expect_shift);
     expect_d_lo = -(int'(cfg_pullin_limit) * (1 << expect_shift));
   end
@@ -149,6 +150,12 @@ module dra_config_checker #(
   c_apply_zero_interval :
   cover property (@(posedge clk) disable iff (!rst_n)
       cfg_apply && (cfg_fgr_mode != 2'd3) && (expect_interval == '0));
+  c_apply_interval_remainder_2x :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cfg_apply && (cfg_fgr_mode == 2'd1) && cfg_interval[0]);
+  c_apply_interval_remainder_4x :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cfg_apply && (cfg_fgr_mode == 2'd2) && (cfg_interval[1:0] != 2'd0));
   // One cover per mode, outside a generate loop so each is its own point.
   c_tracked_1x :
   cover property (@(posedge clk) disable iff (!rst_n) tracking && (cur_shift == 2'd0));
