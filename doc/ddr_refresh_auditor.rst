@@ -423,6 +423,16 @@ bound back to the limit. Narrowing is how the bounds close after a late
 attach: a run of ticks without REFRESH raises ``lo`` while ``hi`` stays at
 ``lim_hi``; a run of REFRESHes lowers ``hi`` while ``lo`` stays at ``lim_lo``.
 
+*What a report after narrowing proves.* Narrowing takes the controller as
+legal wherever a violation is not provable. So a report made after the
+bounds have narrowed proves that a violation happened since the attach (no
+controller within its limits throughout fits the pins; the violation may
+already hold at the attach), and its class, cycle and captured bounds assume
+no earlier, unprovable violation: a controller that broke a limit before,
+without proof, can explain the same pins with another violation. A report
+on bounds that have not narrowed since the attach or device reset holds for
+every controller that fits the pins.
+
 *Clamping after a report.* When a violation is reported, both bounds are set
 to the limit that was crossed, so the next interval judges afresh: the
 auditor forgives the excess it has reported. A controller that keeps
@@ -506,8 +516,11 @@ cycles; the bounds in a row show from the next cycle on.
 Had the auditor taken the debt as 0 at attach, it would have reported EXCESS
 at the fifth REFRESH (cycle 7), a violation that a controller attached at
 debt 2 never made. The range reports only the one of cycle 11, which every
-controller consistent with the pins has made: the debt it already had at
-attach shows up only once the bounds have narrowed.
+controller consistent with the pins and within its limits until then has
+made: the debt it already had at attach shows up only once the bounds have
+narrowed. It proves a violation since the attach, not its class: a
+controller attached at debt 3, already overdue, fits the same pins with no
+EXCESS (its debt is ``-2`` after cycle 11).
 
 The same arithmetic with ticks only: after a late attach with ``P = I = 2``
 the bounds are ``(-1, 3)`` after the first tick; each further tick raises
