@@ -95,7 +95,8 @@ port                    dir     width       meaning
 ``debt_exact``          out     1           ``debt_valid`` and ``debt_lo == debt_hi``
 ``debt_waiting``        out     1           the debt is not yet owed: a device reset was seen and no
                                             REFRESH or ACTIVATE since ("Start of service")
-``worst_debt``          out     DEBT_W      largest least debt (signed) since the last clear, reset or apply
+``worst_debt``          out     DEBT_W      largest least debt (signed) since the last clear or reset, in
+                                            refreshes of the mode in force
 ``refresh_count``       out     CNT_W       saturating count of REFRESH commands since the last clear
 ``cfg_applied``         out     1           an apply has been taken since reset
 ``cfg_bad``             out     1           the setting in force cannot be judged (CONFIG)
@@ -252,7 +253,8 @@ debt bounds                    rescaled to the new mode and widened for the new 
                                range if it was not tracked; 0 if the new setting is invalid
                                or the debt is waiting ("Debt bounds", apply rows)
 waiting for service            kept ("Start of service")
-``worst_debt``                 restarted to NONE (its units may change)
+``worst_debt``                 kept; rescaled to the new mode where the factor changes
+                               ("Worst debt")
 open-bank view                 kept
 counters, sticky flags,        kept; this cycle's events are raised as usual, judged with
 first error, refresh count     the setting in force before the edge
@@ -588,12 +590,27 @@ counter adds one per such cycle and stops at ``2**CNT_W-1`` (it never wraps).
 stops at ``2**CNT_W-1``.
 
 *Worst debt.* ``worst_debt`` is the largest ``lo_raw`` of a tracked S1 cycle
-since the last reset, clear or apply; a reported OVERDUE shows as
-``lim_hi + 1``. NONE, its value when nothing has been seen, is
-``-2**(DEBT_W-1)`` (the most negative value; a tracked ``lo_raw`` is never
-below ``-33``). Update at the edge, first row that applies: ``rst_n`` low or
-``cfg_apply``: NONE; ``clear_sticky``: ``lo_raw`` if tracked, else NONE;
-tracked and ``lo_raw > worst_debt``: ``lo_raw``; otherwise unchanged.
+since the last reset or clear, in refreshes of the mode in force; a reported
+OVERDUE shows as ``lim_hi + 1``. An apply keeps it. NONE, its value when
+nothing has been seen, is ``-2**(DEBT_W-1)`` (the most negative value; a
+tracked ``lo_raw`` is never below ``-33``). Update at the edge in two steps:
+
+1. First row that applies: ``rst_n`` low: NONE; ``clear_sticky``:
+   ``lo_raw`` if tracked, else NONE; tracked and ``lo_raw > worst_debt``:
+   ``lo_raw``; otherwise unchanged. ``lo_raw`` is judged with the setting
+   in force before the edge, so it is in the units of its shift.
+2. At a ``cfg_apply`` edge (``rst_n`` high), a value other than NONE is
+   rescaled from the shift in force to the new setting's shift ``shift'``
+   (valid or not; 0 for the reserved mode), with the rule the bounds use
+   for the greatest debt, which never rounds down: with
+   ``s = shift' - shift``, ``w * 2**s`` for ``s >= 0`` and
+   ``ceil(w / 2**-s)`` for ``s < 0``; then saturated to ``[-33, 34]``, the
+   range of a debt value. NONE stays NONE; with ``s = 0`` the value is
+   unchanged.
+
+For example a worst debt of 10 in 1x (an OVERDUE reported with the limit 8)
+reads 34 after an apply to 4x (40, saturated), and a worst debt of 5 in 4x
+reads 2 after an apply to 1x.
 
 *First-error capture.* The first S1 cycle with any class raised after reset
 or a clear sets ``first_err_valid`` and records the class (the lowest code
@@ -698,7 +715,8 @@ out ``tick`` (S1).
 bits), ``bank_open_evt``, ``open_bank`` (S1, ``BA_W`` bits).
 
 ``dra_status`` (``BA_W``, ``DEBT_W``, ``TS_W``, ``CNT_W``): in ``clk``,
-``rst_n``, ``clear_sticky``, ``cfg_apply``, ``tracking``, ``cmd_ref``,
+``rst_n``, ``clear_sticky``, ``cfg_apply``, ``tracking``, ``cur_shift``,
+``new_shift``, ``cmd_ref``,
 ``overdue_evt``, ``excess_evt``, ``bank_open_evt``, ``config_evt``,
 ``open_bank``, ``lo_raw``, ``hi_raw``; out (registered) ``err_pulse``,
 ``err_sticky``, ``overdue_count``, ``excess_count``, ``bank_open_count``,
@@ -742,7 +760,8 @@ device reset and start of service   a late attach with a wide range, then a devi
                                     during the wait keeps it; a device reset before the first
                                     apply keeps the first apply at ``(0, 0)``
 mode change by cfg_apply            1x to 2x and 4x to 1x mid-run: rescale with floor and
-                                    ceil, widening, new timer period, new limits
+                                    ceil, widening, new timer period, new limits; the worst
+                                    debt kept and rescaled, saturating at 34 from 1x to 4x
 invalid settings                    mode 3, each limit 9, ``cfg_interval`` 0,
                                     ``cfg_interval < 4`` at 4x, an odd ``cfg_interval`` at 2x
                                     and one not a multiple of 4 at 4x (each remainder 1 to
@@ -771,6 +790,8 @@ Cover points a bench must hit:
   ``lim_hi = 1`` (both limits 0);
 * each mode tracked; every ordered pair of modes across an apply; a rescale
   that clamps; an apply in a device reset cycle; an apply while not tracking;
+  a worst debt rescaled up, rescaled down with rounding up, saturated, and
+  kept as NONE; an apply together with ``clear_sticky``;
 * each invalid-setting reason, the interval remainder at 2x and at 4x among
   them;
 * every bank-view transition (UNKNOWN, CLOSED, OPEN to each reachable state);
