@@ -205,6 +205,8 @@ module ddr_refresh_auditor #(
       .clear_sticky   (clear_sticky),
       .cfg_apply      (cfg_apply),
       .tracking       (tracking),
+      .cur_shift      (cur_shift),
+      .new_shift      (new_shift),
       .cmd_ref        (cmd_ref),
       .overdue_evt    (overdue_evt),
       .excess_evt     (excess_evt),

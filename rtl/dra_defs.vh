@@ -26,10 +26,18 @@ localparam DRA_FGR_RESERVED = 2'd3;
 localparam DRA_SHIFT_W = 2;
 // Largest shift (4x): a mode change scales a debt by at most 1 << DRA_SHIFT_MAX.
 localparam DRA_SHIFT_MAX = 2;
+localparam integer DRA_FACTOR_MAX = 1 << DRA_SHIFT_MAX;
 
 // Postponement and pull-in limits, in 1x refreshes.
 localparam DRA_LIMIT_W = 4;
 localparam DRA_LIMIT_MAX = 4'd8;
+
+// Range of every debt value: the largest limit in the largest mode, one more
+// below for a report of EXCESS, and two more above, for the timer phase and a
+// report of OVERDUE.
+localparam integer DRA_LIMIT_MAX_REFRESHES = DRA_LIMIT_MAX * DRA_FACTOR_MAX;
+localparam integer DRA_DEBT_MIN = -DRA_LIMIT_MAX_REFRESHES - 1;
+localparam integer DRA_DEBT_MAX = DRA_LIMIT_MAX_REFRESHES + 2;
 
 // Column width of the shared decoder. The auditor drops the column, so it is
 // the monitor's width, which every supported ROW_W holds.

@@ -12,6 +12,8 @@ module dra_status #(
     input  wire              clear_sticky,
     input  wire              cfg_apply,
     input  wire              tracking,
+    input  wire [       1:0] cur_shift,
+    input  wire [       1:0] new_shift,
     input  wire              cmd_ref,
     input  wire              overdue_evt,
     input  wire              excess_evt,
@@ -51,6 +53,13 @@ module dra_status #(
   localparam [DEBT_W-1:0] DEBT_ZERO = {DEBT_W{1'b0}};
   // No tracked debt reaches the most negative value: it reads "nothing seen".
   localparam [DEBT_W-1:0] DEBT_NONE = {1'b1, {(DEBT_W - 1) {1'b0}}};
+  // The worst debt rescaled to a finer mode grows by up to the largest factor
+  // before it saturates to the range of a debt value.
+  localparam WIDE_EXT = DRA_SHIFT_MAX;
+  localparam WIDE_W = DEBT_W + WIDE_EXT;
+  localparam signed [WIDE_W-1:0] WIDE_ONE = {{(WIDE_W - 1) {1'b0}}, 1'b1};
+  localparam signed [WIDE_W-1:0] WORST_MIN = DRA_DEBT_MIN[WIDE_W-1:0];
+  localparam signed [WIDE_W-1:0] WORST_MAX = DRA_DEBT_MAX[WIDE_W-1:0];
   localparam [DRA_ERR_CLASS_W-1:0] CLASS_ZERO = {DRA_ERR_CLASS_W{1'b0}};
   localparam [DRA_ERR_CLASS_W-1:0] CLASS_OVERDUE = DRA_ERR_OVERDUE;
   localparam [DRA_ERR_CLASS_W-1:0] CLASS_EXCESS = DRA_ERR_EXCESS;
@@ -58,36 +67,46 @@ module dra_status #(
   localparam [DRA_ERR_CLASS_W-1:0] CLASS_CONFIG = DRA_ERR_CONFIG;
 
   // Classes raised in this S1 cycle, bit = class code.
-  wire    [DRA_ERR_CLASSES-1:0] err_raised;
-  wire    [       COUNTERS-1:0] count_event;
-  wire                          first_err_take;
-  wire                          worst_take;
+  wire        [DRA_ERR_CLASSES-1:0] err_raised;
+  wire        [       COUNTERS-1:0] count_event;
+  wire                              first_err_take;
+  wire                              worst_take;
 
-  reg     [           TS_W-1:0] ts_reg;
-  reg     [DRA_ERR_CLASSES-1:0] err_pulse_reg;
-  reg     [DRA_ERR_CLASSES-1:0] err_sticky_reg;
-  reg     [DRA_ERR_CLASSES-1:0] err_sticky_next;
+  reg         [           TS_W-1:0] ts_reg;
+  reg         [DRA_ERR_CLASSES-1:0] err_pulse_reg;
+  reg         [DRA_ERR_CLASSES-1:0] err_sticky_reg;
+  reg         [DRA_ERR_CLASSES-1:0] err_sticky_next;
   // Counter k at bits [k*CNT_W +: CNT_W].
-  reg     [ COUNTERS*CNT_W-1:0] count_reg;
-  reg     [ COUNTERS*CNT_W-1:0] count_next;
-  reg     [         DEBT_W-1:0] worst_reg;
-  reg     [         DEBT_W-1:0] worst_next;
-  reg                           first_err_valid_reg;
-  reg     [DRA_ERR_CLASS_W-1:0] first_err_class_reg;
-  reg     [           BA_W-1:0] first_err_bank_reg;
-  reg     [         DEBT_W-1:0] first_err_lo_reg;
-  reg     [         DEBT_W-1:0] first_err_hi_reg;
-  reg     [           TS_W-1:0] first_err_ts_reg;
-  reg                           first_err_valid_next;
-  reg     [DRA_ERR_CLASS_W-1:0] first_err_class_next;
-  reg     [           BA_W-1:0] first_err_bank_next;
-  reg     [         DEBT_W-1:0] first_err_lo_next;
-  reg     [         DEBT_W-1:0] first_err_hi_next;
-  reg     [           TS_W-1:0] first_err_ts_next;
+  reg         [ COUNTERS*CNT_W-1:0] count_reg;
+  reg         [ COUNTERS*CNT_W-1:0] count_next;
+  reg         [         DEBT_W-1:0] worst_reg;
+  reg         [         DEBT_W-1:0] worst_next;
+  reg         [         DEBT_W-1:0] worst_seen;
+  wire signed [         WIDE_W-1:0] worst_wide;
+  wire                              scale_up;
+  wire        [    DRA_SHIFT_W-1:0] scale_by;
+  wire signed [         WIDE_W-1:0] worst_ceil_base;
+  wire signed [         WIDE_W-1:0] worst_scaled;
+  // Saturated to the debt range, so the top bits are only sign copies.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [         WIDE_W-1:0] worst_rescaled;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg                               first_err_valid_reg;
+  reg         [DRA_ERR_CLASS_W-1:0] first_err_class_reg;
+  reg         [           BA_W-1:0] first_err_bank_reg;
+  reg         [         DEBT_W-1:0] first_err_lo_reg;
+  reg         [         DEBT_W-1:0] first_err_hi_reg;
+  reg         [           TS_W-1:0] first_err_ts_reg;
+  reg                               first_err_valid_next;
+  reg         [DRA_ERR_CLASS_W-1:0] first_err_class_next;
+  reg         [           BA_W-1:0] first_err_bank_next;
+  reg         [         DEBT_W-1:0] first_err_lo_next;
+  reg         [         DEBT_W-1:0] first_err_hi_next;
+  reg         [           TS_W-1:0] first_err_ts_next;
   // Class and bank of the lowest class code raised this cycle.
-  reg     [DRA_ERR_CLASS_W-1:0] lowest_class;
-  reg     [           BA_W-1:0] lowest_bank;
-  integer                       counter;
+  reg         [DRA_ERR_CLASS_W-1:0] lowest_class;
+  reg         [           BA_W-1:0] lowest_bank;
+  integer                           counter;
 
   assign err_raised[DRA_ERR_OVERDUE] = overdue_evt;
   assign err_raised[DRA_ERR_EXCESS] = excess_evt;
@@ -116,19 +135,35 @@ module dra_status #(
     err_sticky_next = err_raised | (clear_sticky ? {DRA_ERR_CLASSES{1'b0}} : err_sticky_reg);
   end
 
-  // The worst debt is the largest provable count; its units are the mode's,
-  // so an apply starts it again.
+  // The worst debt is the largest provable count since the last clear.
   assign worst_take = tracking && ($signed(lo_raw) > $signed(worst_reg));
 
   always @* begin
-    if (cfg_apply) begin
-      worst_next = DEBT_NONE;
-    end else if (clear_sticky) begin
-      worst_next = tracking ? lo_raw : DEBT_NONE;
+    if (clear_sticky) begin
+      worst_seen = tracking ? lo_raw : DEBT_NONE;
     end else if (worst_take) begin
-      worst_next = lo_raw;
+      worst_seen = lo_raw;
     end else begin
-      worst_next = worst_reg;
+      worst_seen = worst_reg;
+    end
+  end
+
+  // Its units are the mode's: an apply rescales it as the bounds rescale
+  // their greatest value, rounding up when going to a coarser mode so that
+  // the worst never reads better than it was.
+  assign worst_wide = {{WIDE_EXT{worst_seen[DEBT_W-1]}}, worst_seen};
+  assign scale_up = (new_shift >= cur_shift);
+  assign scale_by = scale_up ? (new_shift - cur_shift) : (cur_shift - new_shift);
+  assign worst_ceil_base = worst_wide + (WIDE_ONE <<< scale_by) - WIDE_ONE;
+  assign worst_scaled = scale_up ? (worst_wide <<< scale_by) : (worst_ceil_base >>> scale_by);
+  assign worst_rescaled = (worst_scaled > WORST_MAX) ? WORST_MAX
+                        : (worst_scaled < WORST_MIN) ? WORST_MIN : worst_scaled;
+
+  always @* begin
+    if (cfg_apply && (worst_seen != DEBT_NONE)) begin
+      worst_next = worst_rescaled[DEBT_W-1:0];
+    end else begin
+      worst_next = worst_seen;
     end
   end
 

@@ -12,6 +12,8 @@ module dra_status_checker #(
     input logic              clear_sticky,
     input logic              cfg_apply,
     input logic              tracking,
+    input logic [       1:0] cur_shift,
+    input logic [       1:0] new_shift,
     input logic              cmd_ref,
     input logic              overdue_evt,
     input logic              excess_evt,
@@ -57,13 +59,34 @@ module dra_status_checker #(
   end
   wire [BA_W-1:0] expect_bank = (expect_class == 2'd2) ? open_bank : '0;
 
-  logic past_rst_n, past_clear, past_apply, past_tracking, past_capture;
+  // The worst debt as an integer (NONE as itself), and its next value from
+  // the specification's two steps.
+  localparam int WORST_NONE = -(1 << (DEBT_W - 1));
+  int worst_int, seen_int, expect_worst, past_expect_worst, past_worst_int;
+  always_comb begin
+    worst_int = int'($signed(worst_debt));
+    if (clear_sticky) seen_int = tracking ? int'($signed(lo_raw)) : WORST_NONE;
+    else if (tracking && (int'($signed(lo_raw)) > worst_int)) seen_int = int'($signed(lo_raw));
+    else seen_int = worst_int;
+    expect_worst = seen_int;
+    if (cfg_apply && (seen_int != WORST_NONE)) begin
+      if (new_shift >= cur_shift) expect_worst = seen_int * (1 << (new_shift - cur_shift));
+      else expect_worst = -floor_div(-seen_int, 1 << (cur_shift - new_shift));
+      expect_worst = (expect_worst > 34) ? 34 : (expect_worst < -33) ? -33 : expect_worst;
+    end
+  end
+
+  function automatic int floor_div(int value, int divisor);
+    return (value >= 0) ? value / divisor : -((-value + divisor - 1) / divisor);
+  endfunction
+
+  logic past_rst_n, past_clear, past_capture;
   logic [3:0] past_class_raised, past_err_sticky;
   logic [COUNTERS-1:0] past_counter_event;
   logic [COUNTERS*CNT_W-1:0] past_counter_flat;
   logic [1:0] past_expect_class;
   logic [BA_W-1:0] past_expect_bank;
-  logic [DEBT_W-1:0] past_lo_raw, past_hi_raw, past_worst;
+  logic [DEBT_W-1:0] past_lo_raw, past_hi_raw;
   logic [TS_W-1:0] past_ts;
   logic past_first_err_valid;
   logic [2+BA_W+DEBT_W*2+TS_W-1:0] past_capture_fields;
@@ -74,8 +97,6 @@ module dra_status_checker #(
   always_ff @(posedge clk) begin
     past_rst_n           <= rst_n;
     past_clear           <= clear_sticky;
-    past_apply           <= cfg_apply;
-    past_tracking        <= tracking;
     past_capture         <= (clear_sticky || !first_err_valid) && (|class_raised);
     past_class_raised    <= class_raised;
     past_err_sticky      <= err_sticky;
@@ -85,7 +106,8 @@ module dra_status_checker #(
     past_expect_bank     <= expect_bank;
     past_lo_raw          <= lo_raw;
     past_hi_raw          <= hi_raw;
-    past_worst           <= worst_debt;
+    past_worst_int       <= worst_int;
+    past_expect_worst    <= expect_worst;
     past_ts              <= ts_reg;
     past_first_err_valid <= first_err_valid;
     past_capture_fields  <= capture_fields;
@@ -169,39 +191,29 @@ module dra_status_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !first_err_valid |-> capture_fields == '0)
   else $error("dra_status: first-error fields not zero while invalid");
 
-  // The worst debt: NONE after an apply, afresh after a clear, else the max.
-  a_worst_after_apply :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !past_rst_n || past_apply |-> worst_debt == DEBT_NONE)
-  else $error("dra_status: worst debt %0d after reset or apply", $signed(worst_debt));
+  // The worst debt: NONE after a reset, afresh after a clear, else the max;
+  // at an apply rescaled as the greatest debt is, never down, then saturated.
+  a_worst_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !past_rst_n |-> worst_debt == DEBT_NONE)
+  else $error("dra_status: worst debt %0d after reset", $signed(worst_debt));
 
-  a_worst_after_clear :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      past_rst_n && !past_apply && past_clear
-      |-> worst_debt == (past_tracking ? past_lo_raw : DEBT_NONE))
-  else $error("dra_status: worst debt %0d after a clear", $signed(worst_debt));
-
-  a_worst_is_max :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      past_rst_n && !past_apply && !past_clear
-      |-> worst_debt == ((past_tracking && ($signed(
-      past_lo_raw
-  ) > $signed(
-      past_worst
-  ))) ? past_lo_raw : past_worst))
+  a_worst_update :
+  assert property (@(posedge clk) disable iff (!rst_n) past_rst_n |-> worst_int == past_expect_worst)
   else
     $error(
-        "dra_status: worst debt %0d after %0d with %0d",
-        $signed(
-            worst_debt
-        ),
-        $signed(
-            past_worst
-        ),
+        "dra_status: worst debt %0d, expected %0d (before %0d, lo_raw %0d)",
+        worst_int,
+        past_expect_worst,
+        past_worst_int,
         $signed(
             past_lo_raw
         )
     );
+
+  a_worst_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (worst_debt == DEBT_NONE) || ((worst_int >= -33) && (worst_int <= 34)))
+  else $error("dra_status: worst debt %0d outside the debt range", worst_int);
 
   a_ts_counts :
   assert property (@(posedge clk) disable iff (!rst_n) past_rst_n |-> ts_reg == past_ts + 1'b1)
@@ -252,6 +264,22 @@ module dra_status_checker #(
   cover property (@(posedge clk) disable iff (!rst_n) excess_evt && bank_open_evt);
   c_config_with_judgement :
   cover property (@(posedge clk) disable iff (!rst_n) config_evt && (overdue_evt || excess_evt));
+  c_worst_rescaled_up :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cfg_apply && (new_shift > cur_shift) && (seen_int != WORST_NONE) && (seen_int != 0));
+  c_worst_rescaled_down_rounded :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cfg_apply && (new_shift < cur_shift) && (seen_int != WORST_NONE)
+          && (seen_int % (1 << (cur_shift - new_shift)) != 0));
+  c_worst_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cfg_apply && (seen_int != WORST_NONE) && (new_shift > cur_shift)
+          && (seen_int * (1 << (new_shift - cur_shift)) > 34));
+  c_worst_none_at_apply :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cfg_apply && (new_shift != cur_shift) && (seen_int == WORST_NONE));
+  c_apply_with_clear :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_apply && clear_sticky);
   c_ts_wraps :
   cover property (@(posedge clk) disable iff (!rst_n) past_rst_n && (ts_reg == '0));
 
