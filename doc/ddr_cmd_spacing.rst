@@ -311,7 +311,10 @@ figure is not 0. Before the first apply after reset nothing is judged.
 
 An enabled rule with a figure of 0 is a nonsensical setting: ``cfg_err[k]`` is
 1 from the apply that set it, and the rule is not judged. A disabled rule is
-never flagged. A figure of 1 is legal and is always met.
+never flagged. A figure of 1 is legal and is met by every pair but one: a
+command in the release cycle of a device reset has an XPR spacing of 0 (the
+release and the command share a pin cycle), so an XPR figure of 1 breaks it.
+Every other age is at least 1.
 
 An apply restarts nothing. It keeps every age and witnessed bit (the history
 is a fact of the bus, not of the figures), the S2 registers, the FIFO, the
