@@ -166,8 +166,8 @@ port                       dir     width         meaning
 ``stream_cfg_err``         out     S             enabled and refused by the check: not judged
 ``stream_known``           out     S             position known (anchored)
 ``stream_expect``          out     S*ADDR_W      expected next address; 0 while unknown
-``stream_frames``          out     S*CNT_W       frames counted (wraps) since reset or apply,
-                                                 saturating
+``stream_frames``          out     S*CNT_W       wraps counted since reset or apply, saturating
+                                                 (every wrap, whole frame or not)
 ``stream_err``             out     S             sticky: a transfer error on the stream since the
                                                  last clear
 ``stream_err_addr``        out     S*ADDR_W      linear address of the stream's latest transfer error
@@ -192,8 +192,10 @@ port                       dir     width         meaning
 
 The tapped stream is expected to follow the valid/ready rule (once
 ``s_txn_valid`` is high it stays high with every field unchanged until a
-transfer); the bound tap checker asserts it. The verdicts look only at
-transfer cycles and do not depend on it.
+transfer). The bound tap checker asserts that a waiting offer keeps every
+field while ``s_txn_valid`` stays high; it does not judge a withdrawn offer,
+since the producer's own reset withdraws one and this block does not see that
+reset. The verdicts look only at transfer cycles and do not depend on it.
 
 Encodings
 =========
@@ -337,8 +339,15 @@ abandoned transfer is never judged for BURST.
 So the position follows the transfer after a JUMP or SHORT_FRAME (a skipped
 burst is one error, not two), and an abandoned transfer at the expected
 address advances the position as if it had completed (one hole is one LOST,
-and the next burst is in order). A frame is counted only at a wrap; a frame
-restarted early is not counted.
+and the next burst is in order).
+
+``stream_frames`` counts wraps, not whole or clean frames: every transfer
+that moves the position past the region's end adds one, whatever came before
+it in the frame. So the partial frame after an anchor in mid-region (a late
+attach, or the first transfer after an apply or an UNPLACED) counts at its
+wrap, and so does a frame that held a JUMP, a LOST or a BURST, or whose wrap
+is itself a JUMP or an abandoned transfer at the expected address. A frame
+restarted early (SHORT_FRAME) never reaches the end and is not counted.
 
 *Unplaced.* A transfer taken by the tap whose row flag is not KNOWN, judged in
 S2 with ``cfg_applied`` high, raises UNPLACED and is otherwise not judged. It
@@ -552,7 +561,7 @@ port                   dir   width        meaning
 ``match_at_base``
 ``known``              out   1            position known
 ``expect_addr``        out   ADDR_W       expected next address (0 while unknown)
-``frames``             out   CNT_W        frames counted, saturating
+``frames``             out   CNT_W        wraps counted, saturating
 ``err_flag``           out   1            ``stream_err``
 ``err_addr``           out   ADDR_W       ``stream_err_addr``
 ``jump_evt``           out   1            comb
