@@ -13,7 +13,7 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export CORNERS            = slow fast
 
-# About 2,600 cells: a 40 % utilisation keeps routing easy and gives a core of
+# About 2,800 cells: a 40 % utilisation keeps routing easy and gives a core of
 # about 300 um, above the 100 um that IHP's power ring needs.
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
