@@ -60,6 +60,21 @@ typedef enum int {
   CP_SAT_CONFIG,
   CP_SAT_REFRESH,
   CP_TS_WRAP,
+  CP_LONG_WAIT,
+  CP_START_BY_REFRESH,
+  CP_START_BY_ACTIVATE,
+  CP_START_REFRESH_LIMITS_ZERO,
+  CP_START_ACTIVATE_LIMITS_ZERO,
+  CP_APPLY_WAITING_TRACKED,
+  CP_APPLY_WAITING_NOT_TRACKED,
+  CP_START_IN_APPLY,
+  CP_BAD_REMAINDER_2X,
+  CP_BAD_REMAINDER_4X,
+  CP_WORST_SCALED_UP,
+  CP_WORST_ROUNDED_UP,
+  CP_WORST_SATURATED,
+  CP_WORST_NONE_KEPT,
+  CP_APPLY_WITH_CLEAR,
   CP_COUNT
 } dra_cover_e;
 
@@ -68,7 +83,7 @@ class dra_coverage;
   dra_cover_e point;
 
   covergroup cg_plan;
-    plan: coverpoint point {bins hit[] = {[CP_OVERDUE : CP_TS_WRAP]};}
+    plan: coverpoint point {bins hit[] = {[CP_OVERDUE : CP_APPLY_WITH_CLEAR]};}
   endgroup
 
   function new();
@@ -131,6 +146,21 @@ class dra_coverage;
     hit(CP_SAT_CONFIG, ni.saturated[3]);
     hit(CP_SAT_REFRESH, ni.saturated[4]);
     hit(CP_TS_WRAP, ni.ts_wrapped);
+    hit(CP_LONG_WAIT, ni.long_wait);
+    hit(CP_START_BY_REFRESH, ni.start && ni.kind == RM_K_REFRESH);
+    hit(CP_START_BY_ACTIVATE, ni.start && ni.kind == RM_K_ACTIVATE);
+    hit(CP_START_REFRESH_LIMITS_ZERO, ni.start && ni.kind == RM_K_REFRESH && ni.limits_zero);
+    hit(CP_START_ACTIVATE_LIMITS_ZERO, ni.start && ni.kind == RM_K_ACTIVATE && ni.limits_zero);
+    hit(CP_APPLY_WAITING_TRACKED, ni.apply_waiting && ni.tracking);
+    hit(CP_APPLY_WAITING_NOT_TRACKED, ni.apply_waiting && !ni.tracking);
+    hit(CP_START_IN_APPLY, ni.start && ni.apply);
+    hit(CP_BAD_REMAINDER_2X, (ni.bad_reasons & RM_BAD_REMAINDER) != 0 && ni.bad_mode == 1);
+    hit(CP_BAD_REMAINDER_4X, (ni.bad_reasons & RM_BAD_REMAINDER) != 0 && ni.bad_mode == 2);
+    hit(CP_WORST_SCALED_UP, ni.worst_scaled_up);
+    hit(CP_WORST_ROUNDED_UP, ni.worst_rounded_up);
+    hit(CP_WORST_SATURATED, ni.worst_saturated);
+    hit(CP_WORST_NONE_KEPT, ni.apply && ni.worst_before_apply == RM_DEBT_NONE);
+    hit(CP_APPLY_WITH_CLEAR, ni.apply && ni.clear);
   endfunction
 
   // A change of a bank's state, or a state kept, counted once per cycle.

@@ -44,6 +44,11 @@ localparam int RM_BAD_MODE = 1;
 localparam int RM_BAD_POSTPONE = 2;
 localparam int RM_BAD_PULLIN = 4;
 localparam int RM_BAD_INTERVAL = 8;
+localparam int RM_BAD_REMAINDER = 16;
+
+// The range of a debt value: the largest limit 8 times the largest factor 4.
+localparam int RM_DEBT_MIN = -33;
+localparam int RM_DEBT_MAX = 34;
 
 localparam int RM_DEBT_NONE = -(1 << (TB_DEBT_W - 1));
 localparam longint RM_CNT_MAX = (longint'(1) << TB_CNT_W) - 1;
@@ -73,6 +78,7 @@ typedef struct {
   logic [TB_DEBT_W-1:0] debt_lo;
   logic [TB_DEBT_W-1:0] debt_hi;
   logic                 debt_exact;
+  logic                 debt_waiting;
   logic [TB_DEBT_W-1:0] worst_debt;
   logic [TB_CNT_W-1:0]  refresh_count;
   logic                 cfg_applied;
@@ -123,6 +129,14 @@ typedef struct {
   bit any_event;
   bit saturated[5];
   bit ts_wrapped;
+  bit start;
+  bit long_wait;
+  bit apply_waiting;
+  int worst_before_apply;
+  int bad_mode;
+  bit worst_scaled_up;
+  bit worst_rounded_up;
+  bit worst_saturated;
 } dra_step_info_t;
 
 // The debt as a set of hypotheses (distinct values of the debt counted on the
@@ -184,6 +198,8 @@ class dra_ref_model;
   int             lim_hi;  // P + 1
   int             lim_lo;  // -I
   int             timer;
+  bit             waiting;  // a device reset seen, no REFRESH or ACTIVATE since
+  longint         wait_cycles;
   dra_debt_set    debt;
   int             view[int];  // bank -> RM_UNKNOWN / RM_CLOSED / RM_OPEN
 
@@ -256,6 +272,9 @@ class dra_ref_model;
     if (pins.cfg_pullin_limit > 4'd8) reasons |= RM_BAD_PULLIN;
     sh = pins.cfg_fgr_mode == 2'd3 ? 0 : int'(pins.cfg_fgr_mode);
     if ((int'(pins.cfg_interval) >> sh) < 1) reasons |= RM_BAD_INTERVAL;
+    // In 2x and 4x the interval must divide exactly by the factor.
+    if (pins.cfg_fgr_mode != 2'd3 && (int'(pins.cfg_interval) & ((1 << sh) - 1)) != 0)
+      reasons |= RM_BAD_REMAINDER;
     return reasons;
   endfunction
 
@@ -268,6 +287,8 @@ class dra_ref_model;
     lim_hi = 0;
     lim_lo = 0;
     timer = 0;
+    waiting = 0;
+    wait_cycles = 0;
     debt.set_one(0);
     for (int b = 0; b < TB_BANKS; b++) view[b] = RM_UNKNOWN;
     foreach (pulse[i]) begin
@@ -302,6 +323,11 @@ class dra_ref_model;
     int             kind;
     bit             dev_reset;
     bit             cmd_ref;
+    bit             cmd_act;
+    bit             start;
+    bit             waiting_next;
+    int             span;
+    dra_debt_set    ctrl;
     bit             tick;
     int             delta;
     int             lo_raw;
@@ -311,11 +337,11 @@ class dra_ref_model;
     bit             bank_evt;
     int             open_bank;
     bit             config_evt;
-    bit             raised     [4];
+    bit             raised       [4];
     int             reasons;
     bit             was_exact;
     dra_debt_set    judged;
-    int             old_view   [int];
+    int             old_view     [int];
     int             low_code;
     dra_step_info_t ni;
 
@@ -348,14 +374,21 @@ class dra_ref_model;
     dev_reset = s0.reset_n === 1'b0;
     kind = decode(s0);
     cmd_ref = kind == RM_K_REFRESH;
-    tick = tracking && !dev_reset && timer == 0;
+    cmd_act = kind == RM_K_ACTIVATE;
+    // The first REFRESH or ACTIVATE after a device reset starts the service.
+    start = tracking && waiting && (cmd_ref || cmd_act);
+    tick = tracking && !dev_reset && !waiting && timer == 0;
     was_exact = tracking && debt.least() == debt.greatest();
 
     // Every hypothesis moves with the tick and the REFRESH.
     delta = int'(tick) - int'(cmd_ref);
     judged = new();
     if (tracking) begin
+      // At the start of service the controller's timer may already have
+      // counted one refresh.
+      int top = debt.greatest() + delta;
       foreach (debt.members[i]) judged.add(debt.members[i] + delta);
+      if (start) judged.add(top + 1);
       lo_raw = judged.least();
       hi_raw = judged.greatest();
     end else begin
@@ -378,9 +411,19 @@ class dra_ref_model;
         kept.add(clamp(judged.members[i], lim_lo, lim_hi));
       end
       judged = kept;
+    end  // The controller's own debt: at the start of service the judged values
+    // are already its debt, at most P; else it lies one below the auditor's
+    // count at most.
+    ctrl = new();
+    foreach (judged.members[i])
+    if (start) ctrl.add(judged.members[i] > lim_hi - 1 ? lim_hi - 1 : judged.members[i]);
+    else begin
+      ctrl.add(judged.members[i] - 1);
+      ctrl.add(judged.members[i]);
     end
+    waiting_next = dev_reset ? 1'b1 : (cmd_ref || cmd_act) ? 1'b0 : waiting;
 
-    bank_evt  = 0;
+    bank_evt = 0;
     open_bank = 0;
     for (int b = TB_BANKS - 1; b >= 0; b--)
     if (view[b] == RM_OPEN) begin
@@ -420,6 +463,7 @@ class dra_ref_model;
     ni.apply = pins.cfg_apply === 1'b1;
     ni.apply_valid = ni.apply && reasons == 0;
     ni.bad_reasons = ni.apply ? reasons : 0;
+    ni.bad_mode = int'(pins.cfg_fgr_mode);
     ni.old_mode = tracking ? shift : -1;
     ni.new_mode = ni.apply_valid ? int'(pins.cfg_fgr_mode) : -1;
     ni.clear = pins.clear_sticky === 1'b1;
@@ -451,9 +495,18 @@ class dra_ref_model;
       fe_hi    = hi_raw;
       fe_ts    = ts;
     end
-    if (pins.cfg_apply === 1'b1) worst = RM_DEBT_NONE;
-    else if (pins.clear_sticky === 1'b1) worst = tracking ? lo_raw : RM_DEBT_NONE;
+    if (pins.clear_sticky === 1'b1) worst = tracking ? lo_raw : RM_DEBT_NONE;
     else if (tracking && lo_raw > worst) worst = lo_raw;
+    // An apply keeps the worst debt, in the units of the new shift, rounded up.
+    ni.worst_before_apply = worst;
+    if (pins.cfg_apply === 1'b1 && worst != RM_DEBT_NONE) begin
+      int ws = new_shift(pins) - shift;
+      int scaled = ws >= 0 ? worst * (1 << ws) : ceil_div(worst, 1 << -ws);
+      worst = clamp(scaled, RM_DEBT_MIN, RM_DEBT_MAX);
+      ni.worst_scaled_up = ws > 0;
+      ni.worst_rounded_up = ws < 0 && scaled * (1 << -ws) != ni.worst_before_apply;
+      ni.worst_saturated = scaled != worst;
+    end
     foreach (count[c]) ni.saturated[c] = count[c] == RM_CNT_MAX;
     ni.saturated[4] = refreshes == RM_CNT_MAX;
     ni.ts_wrapped = ts == RM_TS_MOD - 1;
@@ -468,17 +521,25 @@ class dra_ref_model;
     else if (kind == RM_K_REFRESH) foreach (view[b]) if (view[b] == RM_OPEN) view[b] = RM_UNKNOWN;
     foreach (view[b]) ni.view_trans[old_view[b]][view[b]]++;
 
-    // Debt bounds and timer for the next cycle, first row that applies.
+    // Debt bounds and timer for the next cycle, first row that applies.    ni.start = start;
+    // A wait of more than P + I + 2 intervals.
+    span = lim_hi - lim_lo + 1;
+    ni.long_wait = start && wait_cycles > longint'(span) * longint'(period);
+    ni.apply_waiting = pins.cfg_apply === 1'b1 && waiting;
     if (dev_reset) debt.set_one(0);
     else if (pins.cfg_apply === 1'b1) begin
       if (reasons != 0) debt.set_one(0);
+      else if (waiting_next) debt.set_one(0);
       else if (!tracking) debt.set_range(-new_pullin(pins), new_postpone(pins));
-      else debt = rescale(judged, new_shift(pins), new_pullin(pins), new_postpone(pins), ni);
-    end else if (tracking) debt = judged;
+      else debt = rescale(ctrl, new_shift(pins), new_pullin(pins), new_postpone(pins), ni);
+    end else if (start) debt = ctrl;
+    else if (tracking) debt = judged;
     else debt.set_one(0);
-    if (dev_reset || pins.cfg_apply === 1'b1 || !tracking) timer = 0;
+    if (dev_reset || pins.cfg_apply === 1'b1 || waiting || !tracking) timer = 0;
     else if (timer == 0) timer = period - 1;
     else timer--;
+    wait_cycles = waiting_next ? wait_cycles + 1 : 0;
+    waiting = waiting_next;
 
     // Configuration registers.
     if (pins.cfg_apply === 1'b1) begin
@@ -509,18 +570,15 @@ class dra_ref_model;
 
   static function int new_pullin(dra_in_t pins);
     return int'(pins.cfg_pullin_limit) << new_shift(pins);
-  endfunction
-
-  // Each hypothesis A stands for a controller debt of A - 1 or A (its timer
-  // lags the auditor's by up to one interval); each such debt, expressed in
-  // the new mode, becomes a hypothesis of the new setting.
+  endfunction  // Each debt the controller may have, expressed in the new mode, becomes a
+  // hypothesis of the new setting.
   static function dra_debt_set rescale(dra_debt_set from, int to_shift, int pullin, int postpone,
                                        ref dra_step_info_t ni);
     dra_debt_set result = new();
     int s = to_shift - ni.old_mode;
     result.members.delete();
-    foreach (from.members[i])
-    for (int d = from.members[i] - 1; d <= from.members[i]; d++) begin
+    foreach (from.members[i]) begin
+      int d = from.members[i];
       int scaled[2];
       if (s >= 0) scaled = '{d * (1 << s), d * (1 << s)};
       else scaled = '{floor_div(d, 1 << -s), ceil_div(d, 1 << -s)};
@@ -540,6 +598,7 @@ class dra_ref_model;
     out.debt_lo = TB_DEBT_W'(lo);
     out.debt_hi = TB_DEBT_W'(hi);
     out.debt_exact = tracking && lo == hi;
+    out.debt_waiting = waiting;
     out.worst_debt = TB_DEBT_W'(worst);
     out.refresh_count = TB_CNT_W'(refreshes);
     out.cfg_applied = applied;

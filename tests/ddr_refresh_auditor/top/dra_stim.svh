@@ -46,6 +46,7 @@ class dra_knobs;
   bit change_limits = 0;
   int target_hold = 400;
   int max_interval = 40;
+  bit dev_reset_in_mon_reset = 0;
 endclass
 
 class dra_ctrl;
@@ -61,12 +62,15 @@ class dra_ctrl;
   int           I;
   // The controller's true state.
   bit           in_dev_reset;
+  bit           in_init;  // released, no REFRESH or ACTIVATE yet: not in service
+  longint       service_pin;  // the pin cycle random traffic starts the service in
   int           debt;
   bit           timer_run;
   int           ctimer;  // pin cycles to its next due: 0 = due in this pin cycle
   bit           open                                                                  [TB_BANKS];
   // What the bench knows of the auditor.
   bit           mon_in_reset;
+  bit           aud_waiting;  // the auditor waits for the start of service
   bit           hold_mon_reset;  // every word driven with rst_n low
   int           mon_reset_left;
   longint       last_mon_reset_pin;  // the last pin cycle with rst_n low
@@ -110,6 +114,9 @@ class dra_ctrl;
     cur = setting;
     figures();
     in_dev_reset = 1;
+    in_init = 0;
+    service_pin = 0;
+    aud_waiting = 0;
     debt = 0;
     timer_run = 0;
     ctimer = 0;
@@ -176,7 +183,8 @@ class dra_ctrl;
   endfunction
 
   static function bit setting_valid(dra_setting_t s);
-    return s.mode <= 2 && s.postpone <= 8 && s.pullin <= 8 && (s.interval >> shift_of(s.mode)) >= 1;
+    return s.mode <= 2 && s.postpone <= 8 && s.pullin <= 8 &&
+        (s.interval >> shift_of(s.mode)) >= 1 && (s.interval & ((1 << shift_of(s.mode)) - 1)) == 0;
   endfunction
 
   static function dra_setting_t setting(int mode, int interval, int postpone, int pullin);
@@ -305,6 +313,7 @@ class dra_ctrl;
     w.rst_n  = !mon_rst;
     if (mon_rst) begin
       last_mon_reset_pin = last_pin;
+      aud_waiting = 0;
       if (!mon_in_reset) n_mon_resets++;
       mon_in_reset = 1;
       tracked = 0;
@@ -328,6 +337,8 @@ class dra_ctrl;
     if (dev_rst) begin
       if (!in_dev_reset) n_dev_resets++;
       in_dev_reset = 1;
+      in_init = 0;
+      if (!mon_rst) aud_waiting = 1;
       debt = 0;
       timer_run = 0;
       foreach (open[b]) open[b] = 0;
@@ -336,7 +347,9 @@ class dra_ctrl;
       encode(int'(rnd(10)), int'(rnd(TB_BANKS)));
     end else begin
       bit due;
-      if (in_dev_reset) release_device();
+      if (in_dev_reset) release_device(last_pin);
+      if (in_init && (kind == RM_K_REFRESH || kind == RM_K_ACTIVATE)) begin_service();
+      if (!mon_rst && (kind == RM_K_REFRESH || kind == RM_K_ACTIVATE)) aud_waiting = 0;
       due = timer_run && ctimer == 0;
       if (timer_run) ctimer = due ? T - 1 : ctimer - 1;
       if (due) debt++;
@@ -376,10 +389,26 @@ class dra_ctrl;
 
   // The device leaves reset in the next pin cycle driven: the controller's
   // timer starts there, with a phase of its own.
-  function void release_device();
+  // The device leaves reset: the controller initialises it for a while (no
+  // REFRESH, no ACTIVATE) and owes nothing until its service starts.
+  function void release_device(longint pin);
+    int long_wait = (P + I + 3) * T + int'(rnd(T));
     in_dev_reset = 0;
+    in_init = 1;
+    timer_run = 0;
+    service_pin = pin + (rnd(8) == 0 ? longint'(long_wait) : longint'(rnd(3 * T + 1)));
+  endfunction
+
+  // The first REFRESH or ACTIVATE after a release: the controller's timer
+  // started at most one interval before it, so it owes 0 or 1 refreshes here.
+  function void begin_service();
+    in_init   = 0;
     timer_run = 1;
-    ctimer = int'(rnd(T));
+    if (P >= 1 && T >= 2 && rnd(2) == 0) begin
+      // Its timer ticked during the initialisation; the next tick within an interval.
+      debt++;
+      ctimer = 1 + int'(rnd(T - 1));
+    end else ctimer = int'(rnd(T + 1));
   endfunction
 
   // An apply in this pin cycle: the auditor takes the setting at the edge
@@ -421,7 +450,9 @@ class dra_ctrl;
       if (retime && timer_run) ctimer = int'(rnd(T));
     end
     if (follow || same_setting(s, cur)) begin
-      bit legal = debt <= P && debt >= -I;
+      // A controller not yet in service is judged only while the auditor
+      // waits too.
+      bit legal = debt <= P && debt >= -I && (!in_init || aud_waiting);
       sound   = tracked ? (sound && legal) : legal;
       tracked = 1;
     end else begin
@@ -500,7 +531,9 @@ class dra_ctrl;
     if (pick < 7) s.interval = 1 + int'(rnd(knobs.max_interval));
     else if (pick < 9) s.interval = 1 + int'(rnd(4 * knobs.max_interval));
     else s.interval = 1 + int'(rnd(8));
-    if ((s.interval >> s.mode) < 1) s.interval = 1 << s.mode;
+    // In 2x and 4x the interval divides by the factor.
+    s.interval = (s.interval >> s.mode) << s.mode;
+    if (s.interval < (1 << s.mode)) s.interval = 1 << s.mode;
     s.postpone = keep_limits ? cur.postpone : int'(rnd(9));
     s.pullin   = keep_limits ? cur.pullin : int'(rnd(9));
     return s;
@@ -509,13 +542,17 @@ class dra_ctrl;
   // A setting the auditor cannot judge, for one of the four reasons.
   function dra_setting_t bad_setting();
     dra_setting_t s = cur;
-    case (rnd(
-        5
-    ))
+    int unsigned  reason = rnd(6);
+    case (reason)
       0: s.mode = 3;
       1: s.postpone = 9 + int'(rnd(7));
       2: s.pullin = 9 + int'(rnd(7));
       3: s.interval = 0;
+      4: begin
+        // A remainder of the interval by the factor.
+        s.mode = 1 + int'(rnd(2));
+        s.interval = 4 * (1 + int'(rnd(20))) + 1 + int'(rnd((1 << s.mode) - 1));
+      end
       default: begin
         s.mode = 1 + int'(rnd(2));
         s.interval = int'(rnd(1 << s.mode));
@@ -554,11 +591,13 @@ class dra_ctrl;
       mon_reset_left--;
       hold_mon_reset = mon_reset_left > 0;
       if (mon_reset_left == 0) apply_after = int'(rnd(60));
-    end else if (!hold_mon_reset && chance_ppm(knobs.ppm_mon_reset)) begin
+    end else if (!hold_mon_reset && !in_dev_reset && !in_init && chance_ppm(
+            knobs.ppm_mon_reset
+        )) begin
       mon_reset_left = 1 + int'(rnd(5));
       hold_mon_reset = 1;
     end
-    if (chance_ppm(knobs.ppm_dev_reset)) begin
+    if ((!hold_mon_reset || knobs.dev_reset_in_mon_reset) && chance_ppm(knobs.ppm_dev_reset)) begin
       dev_reset(1 + int'(rnd(6)));
       return;
     end
@@ -600,7 +639,31 @@ class dra_ctrl;
       target = -I + int'(rnd(P + I + 1));
       target_until = k + 2 + longint'(rnd(knobs.target_hold));
     end
-    if (in_dev_reset) release_device();
+    if (in_dev_reset) release_device(last_pin + 1);
+    if (in_init) begin
+      if (last_pin + 1 < service_pin) begin
+        random_init();
+        return;
+      end
+      // A timer phase that lets the controller start legally: a REFRESH
+      // within the pull-in limit, or an ACTIVATE with no REFRESH due next.
+      begin
+        int saved = debt;
+        bit ref_ok;
+        bit act_ok;
+        for (int tries = 0; tries < 20; tries++) begin
+          debt = saved;
+          begin_service();
+          d = debt + int'(due_now());
+          ref_ok = d - 1 >= -I;
+          act_ok = d <= P && d + int'(due_next()) <= P;
+          if (ref_ok || act_ok) break;
+        end
+        if (!act_ok || (ref_ok && chance(500))) drive(RM_K_REFRESH);
+        else drive(RM_K_ACTIVATE, a_closed_bank());
+      end
+      return;
+    end
     due = due_now();
     due_n = due_next();
     d = debt + int'(due);
@@ -672,6 +735,20 @@ class dra_ctrl;
       return;
     end
     random_other();
+  endtask
+
+  // Initialisation of the device: no REFRESH, no ACTIVATE.
+  task random_init();
+    int kinds[6] = '{
+        RM_K_DESELECT,
+        RM_K_NOP,
+        RM_K_MODE_WRITE,
+        RM_K_PRECHARGE_ALL,
+        RM_K_PRECHARGE,
+        RM_K_NOP
+    };
+    int kind = kinds[rnd(6)];
+    drive(kind, int'(rnd(TB_BANKS)));
   endtask
 
   task random_other();

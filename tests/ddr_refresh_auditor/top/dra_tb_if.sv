@@ -38,6 +38,7 @@ interface dra_tb_if #(
   logic [    DEBT_W-1:0] debt_lo;
   logic [    DEBT_W-1:0] debt_hi;
   logic                  debt_exact;
+  logic                  debt_waiting;
   logic [    DEBT_W-1:0] worst_debt;
   logic [     CNT_W-1:0] refresh_count;
   logic                  cfg_applied;

@@ -153,12 +153,26 @@ class dra_test;
     gen.dev_reset(3);
   endtask
 
+  // The start of service after a device reset: an ACTIVATE (bank 0), then its
+  // PRECHARGE in the next cycle, which is the first tick; returns that cycle.
+  task start_by_activate(output longint first_tick);
+    gen.act(0);
+    first_tick = gen.last_pin + 1;
+    gen.pre(0);
+  endtask
+
+  static function int min_int(int a, int b);
+    return a < b ? a : b;
+  endfunction
+
   // The device running under random legal traffic while the block is held in
-  // reset, then the block released: a late attach. No apply yet.
+  // reset, then the block released: a late attach. No apply yet. The
+  // controller is in service by then.
   task late_start(int traffic = 200);
     gen.dev_reset(3);
     gen.hold_mon_reset = 1;
     gen.run_random(traffic);
+    while (gen.in_init || gen.in_dev_reset) gen.run_random(1);
     gen.hold_mon_reset = 0;
   endtask
 
@@ -207,7 +221,7 @@ class dra_test;
       pin = edge_count - 2;
       if (!gen.truth.exists(pin)) continue;
       t = gen.truth[pin];
-      if (t.sound && o.debt_valid === 1'b1) begin
+      if (t.sound && o.debt_valid === 1'b1 && o.debt_waiting === 1'b0) begin
         n_sound_checks++;
         if (!(t.debt >= sgn(o.debt_lo) - 1 && t.debt <= sgn(o.debt_hi)))
           watch_error($sformatf(
@@ -300,9 +314,10 @@ endclass
 
 // ------------------------------------------------------------------ tests
 
-// After a device reset no REFRESH until the least debt is at lim_hi (P + 1),
-// then one REFRESH per interval: no error. Then, from a new device reset, one
-// tick more without a REFRESH: OVERDUE at that tick, and again one interval later.
+// After a device reset and an ACTIVATE no REFRESH until the least debt is at
+// lim_hi (P + 1), then one REFRESH per interval: no error. Then, from a new
+// device reset, one tick more without a REFRESH: OVERDUE at that tick, and
+// again one interval later.
 class tst_postpone_limit extends dra_test;
   int period;
   int postpone;
@@ -313,40 +328,46 @@ class tst_postpone_limit extends dra_test;
 
   function void configure();
     period = 2 + int'(dra_ctrl::rnd(11));
-    postpone = seed % 2 == 1 ? 8 : 1 + int'(dra_ctrl::rnd(8));
+    postpone = seed % 2 == 1 ? 8 : int'(dra_ctrl::rnd(9));
     start_setting = dra_ctrl::setting(0, period, postpone, int'(dra_ctrl::rnd(9)));
   endfunction
 
   task body();
-    longint release_pin;
-    longint ticks       [$];
     longint first_tick;
+    longint ticks      [$];
+    longint overdue_at;
+    int     width;
     $display("interval %0d, postponement limit %0d", period, postpone);
+    width = postpone >= 1 ? 1 : 0;
     // At the limit.
     exact_start(start_setting);
-    release_pin = gen.last_pin + 1;
-    gen.idle(postpone * period + 1);
+    start_by_activate(first_tick);
+    gen.idle(postpone * period);
     for (int i = 0; i < 3; i++) begin
       gen.refresh();
       gen.idle(period - 1);
     end
     settle();
     for (int j = 0; j <= postpone; j++)
-      expect_bounds($sformatf("tick %0d after the release", j), release_pin + j * period, j + 1,
-                    j + 1);
-    expect_bounds("at the limit", release_pin + postpone * period, postpone + 1, postpone + 1);
-    expect_pulses("at the limit", RM_OVERDUE, release_pin, done_pin(), ticks);
-    expect_bits("no error at the limit", 64'(after_pin(done_pin()).err_sticky), 64'(0));
+      expect_bounds($sformatf("tick %0d of the service", j), first_tick + j * period, j + 1,
+                    min_int(j + 1 + width, postpone + 1));
+    expect_bounds("at the limit", first_tick + postpone * period, postpone + 1, postpone + 1);
+    expect_pulses("at the limit", RM_OVERDUE, first_tick, done_pin(), ticks);
+    begin
+      dra_out_t o = after_pin(done_pin());
+      expect_bits("no error at the limit", 64'(o.err_sticky), 64'(0));
+    end
     // One tick beyond.
     gen.dev_reset(2);
-    release_pin = gen.last_pin + 1;
-    gen.idle((postpone + 2) * period + 1);
+    gen.idle(3);
+    start_by_activate(first_tick);
+    gen.idle((postpone + 2) * period);
     gen.refresh();
     gen.idle(period);
     settle();
-    first_tick = release_pin + (postpone + 1) * period;
-    ticks = '{first_tick, first_tick + period};
-    expect_pulses("one refresh beyond", RM_OVERDUE, release_pin, done_pin(), ticks);
+    overdue_at = first_tick + (postpone + 1) * period;
+    ticks = '{overdue_at, overdue_at + period};
+    expect_pulses("one refresh beyond", RM_OVERDUE, first_tick - 4, done_pin(), ticks);
     begin
       dra_out_t o = after_pin(done_pin());
       expect_eq("overdue_count", longint'(o.overdue_count), 2);
@@ -354,17 +375,18 @@ class tst_postpone_limit extends dra_test;
       expect_eq("first_err_class", longint'(o.first_err_class), RM_OVERDUE);
       expect_eq("first_err_lo", sgn(o.first_err_lo), postpone + 2);
       expect_eq("first_err_hi", sgn(o.first_err_hi), postpone + 2);
-      expect_eq("first_err_ts", longint'(o.first_err_ts), stamp_of_pin(first_tick));
+      expect_eq("first_err_ts", longint'(o.first_err_ts), stamp_of_pin(overdue_at));
       expect_eq("worst_debt after a reported OVERDUE", sgn(o.worst_debt), postpone + 2);
     end
-    expect_bounds("clamped after the report", first_tick, postpone + 1, postpone + 1);
+    expect_bounds("clamped after the report", overdue_at, postpone + 1, postpone + 1);
   endtask
 endclass
 
-// After a device reset REFRESHes until the greatest debt is lim_lo (-I): no
-// error; one more REFRESH: EXCESS, and again at the next.
+// After a device reset and an ACTIVATE, REFRESHes until the greatest debt is
+// lim_lo (-I): no error; one more REFRESH: EXCESS, and again at the next.
 class tst_pullin_limit extends dra_test;
   int pullin;
+  int postpone;
   int period;
 
   function new(string test_name, dra_vif_t test_vif, int unsigned test_seed);
@@ -373,30 +395,33 @@ class tst_pullin_limit extends dra_test;
 
   function void configure();
     pullin = seed % 2 == 1 ? 8 : int'(dra_ctrl::rnd(9));
+    postpone = int'(dra_ctrl::rnd(9));
     period = pullin + 10 + int'(dra_ctrl::rnd(8));
-    start_setting = dra_ctrl::setting(0, period, int'(dra_ctrl::rnd(9)), pullin);
+    start_setting = dra_ctrl::setting(0, period, postpone, pullin);
   endfunction
 
   task body();
-    longint release_pin;
+    longint first_tick;
     longint reach;
-    longint refs        [$];
-    longint none        [$];
-    $display("interval %0d, pull-in limit %0d", period, pullin);
+    longint refs       [$];
+    longint none       [$];
+    int     top;
+    $display("interval %0d, pull-in limit %0d, postponement limit %0d", period, pullin, postpone);
     exact_start(start_setting);
-    release_pin = gen.last_pin + 1;
-    gen.idle(1);
-    repeat (pullin + 1) gen.refresh();
+    start_by_activate(first_tick);
+    // After the first tick (1, 1 + w), w = 1 unless P = 0; each REFRESH takes one.
+    top = 1 + (postpone >= 1 ? 1 : 0);
+    repeat (top + pullin) gen.refresh();
     reach = gen.last_pin;
     settle();
     expect_bounds("pulled in to the limit", reach, -pullin, -pullin);
-    expect_pulses("pulled in to the limit", RM_EXCESS, release_pin, done_pin(), none);
+    expect_pulses("pulled in to the limit", RM_EXCESS, first_tick - 4, done_pin(), none);
     refs.push_back(gen.last_pin + 1);
     gen.refresh();
     refs.push_back(gen.last_pin + 1);
     gen.refresh();
     settle();
-    expect_pulses("one beyond", RM_EXCESS, release_pin, done_pin(), refs);
+    expect_pulses("one beyond", RM_EXCESS, first_tick - 4, done_pin(), refs);
     begin
       dra_out_t o = after_pin(done_pin());
       expect_eq("excess_count", longint'(o.excess_count), 2);
@@ -409,12 +434,14 @@ class tst_pullin_limit extends dra_test;
     // The next tick starts afresh from the limit.
     gen.idle(period);
     settle();
-    expect_bounds("tick after the clamp", release_pin + period, -pullin + 1, -pullin + 1);
+    expect_bounds("tick after the clamp", first_tick + period, -pullin + 1, -pullin + 1);
   endtask
 endclass
 
 // Each fine-granularity mode: the tick period is the interval shifted, both
-// limits are multiplied by the factor, and both errors come at the scaled figures.
+// limits are multiplied by the factor, and both errors come at the scaled
+// figures; the service starts by an ACTIVATE for the overdue case and by a
+// REFRESH for the pull-in case.
 class tst_fgr_modes extends dra_test;
   function new(string test_name, dra_vif_t test_vif, int unsigned test_seed);
     super.new(test_name, test_vif, test_seed);
@@ -430,49 +457,54 @@ class tst_fgr_modes extends dra_test;
       int           p = post * factor;
       int           i = pull * factor;
       dra_setting_t s = dra_ctrl::setting(mode, interval, post, pull);
-      longint       release_pin;
+      longint       first_tick;
       longint       at                                                [$];
       string        tag;
       tag = $sformatf("mode %0dx", factor);
       $display("%s: interval %0d (T=%0d), limits %0d/%0d (P=%0d, I=%0d)", tag, interval, t, post,
                pull, p, i);
       exact_start(s);
-      release_pin = gen.last_pin + 1;
-      gen.idle((p + 1) * t + 2);
+      start_by_activate(first_tick);
+      gen.idle((p + 1) * t + 1);
       settle();
       for (int j = 0; j <= p; j++) begin
-        expect_bounds($sformatf("%s tick %0d", tag, j), release_pin + j * t, j + 1, j + 1);
+        expect_bounds($sformatf("%s tick %0d", tag, j), first_tick + j * t, j + 1, min_int(
+                      j + 2, p + 1));
         if (j > 0)
-          expect_bounds($sformatf("%s before tick %0d", tag, j), release_pin + j * t - 1, j, j);
+          expect_bounds($sformatf("%s before tick %0d", tag, j), first_tick + j * t - 1, j, min_int(
+                        j + 1, p + 1));
       end
-      at = '{release_pin + (p + 1) * t};
-      expect_pulses({tag, " OVERDUE at the scaled limit"}, RM_OVERDUE, release_pin,
-                    release_pin + (p + 1) * t + 1, at);
-      // Pull-in: a REFRESH every cycle from the release; a tick and a REFRESH
-      // cancel, so the debt falls by one per cycle between ticks.
+      at = '{first_tick + (p + 1) * t};
+      expect_pulses({tag, " OVERDUE at the scaled limit"}, RM_OVERDUE, first_tick,
+                    first_tick + (p + 1) * t + 1, at);
+      // Pull-in: the service starts by a REFRESH, (-1, 0); then a REFRESH every
+      // cycle; a tick and a REFRESH cancel.
       gen.dev_reset(2);
-      release_pin = gen.last_pin + 1;
+      gen.idle(2);
       begin
-        int     debt = 0;
-        longint n = release_pin;
+        longint s_pin = gen.last_pin + 1;
+        int     hi = 0;
+        longint n;
         longint reach;
-        longint none            [$];
-        while (debt > -i) begin
-          debt += ((n - release_pin) % t == 0) ? 0 : -1;
+        gen.refresh();
+        n = s_pin + 1;
+        while (hi > -i) begin
+          hi += ((n - (s_pin + 1)) % t == 0) ? 0 : -1;
           gen.refresh();
           n++;
         end
         reach = n - 1;
         // One more, on a cycle without a tick.
-        while ((n - release_pin) % t == 0) begin
+        while ((n - (s_pin + 1)) % t == 0) begin
           gen.refresh();
           n++;
         end
         at = '{n};
         gen.refresh();
         settle();
+        expect_bounds({tag, " started by a REFRESH"}, s_pin, -1, 0);
         expect_bounds({tag, " pulled in to the scaled limit"}, reach, -i, -i);
-        expect_pulses({tag, " EXCESS one beyond the scaled limit"}, RM_EXCESS, release_pin, n, at);
+        expect_pulses({tag, " EXCESS one beyond the scaled limit"}, RM_EXCESS, s_pin, n, at);
       end
     end
   endtask
@@ -517,6 +549,7 @@ class tst_refresh_bank_open extends dra_test;
     // Pull in to the limit, then a REFRESH with a bank open beyond it.
     gen.arm_clear();
     gen.pall();
+    gen.refresh();
     gen.refresh();
     gen.refresh();
     gen.act(TB_BANKS - 1);
@@ -643,36 +676,100 @@ class tst_late_attach_narrowing extends dra_test;
   endtask
 endclass
 
-// A late attach with a wide range, then a device reset: (0, 0) during it,
-// (1, 1) after the release; lo reaches lim_hi at the third tick, OVERDUE at
-// the fourth.
+// A late attach with a wide range, then a device reset and an initialisation
+// of many intervals: (0, 0), waiting and no error throughout, an apply during
+// the wait keeps it; the first ACTIVATE: (1, 2) one cycle after it, then (2, 3),
+// (3, 3) and OVERDUE at the fourth tick; the first REFRESH: (0, 1); a device
+// reset before the first apply keeps that apply at (0, 0).
 class tst_device_reset_exact extends dra_test;
   function new(string test_name, dra_vif_t test_vif, int unsigned test_seed);
     super.new(test_name, test_vif, test_seed);
     start_setting = dra_ctrl::setting(0, 4, 2, 2);
   endfunction
 
+  // An initialisation: no REFRESH, no ACTIVATE, for a number of cycles.
+  task init_cycles(int cycles);
+    int kinds[4] = '{RM_K_NOP, RM_K_DESELECT, RM_K_MODE_WRITE, RM_K_PRECHARGE_ALL};
+    repeat (cycles) gen.cmd(kinds[dra_ctrl::rnd(4)]);
+  endtask
+
   task body();
     longint d0;
-    longint r;
-    longint at [$];
+    longint s_pin;
+    longint a;
+    longint at[$];
+    longint none[$];
     late_start(150);
     gen.apply(start_setting);
     gen.idle(5);
     d0 = gen.last_pin + 1;
     gen.dev_reset(4);
-    r = gen.last_pin + 1;
-    gen.idle(20);
+    // Ten intervals and more of initialisation, with an apply of the same setting.
+    init_cycles(20);
+    a = gen.last_pin + 1;
+    gen.apply(start_setting);
+    init_cycles(20 + int'(dra_ctrl::rnd(8)));
+    s_pin = gen.last_pin + 1;
+    gen.act(1);
+    gen.pre(1);
+    gen.idle(16);
     settle();
     begin
       dra_out_t o = after_pin(d0 - 1);
       expect_bits("wide before the device reset", 64'(o.debt_exact), 64'(0));
     end
-    for (longint n = d0; n < r; n++) expect_bounds("during the device reset", n, 0, 0);
-    expect_bounds("after the release", r, 1, 1);
-    expect_bounds("third tick", r + 8, 3, 3);
-    at = '{r + 12, r + 16};
-    expect_pulses("OVERDUE at the fourth tick", RM_OVERDUE, d0, r + 17, at);
+    for (longint n = d0; n < s_pin; n++) begin
+      dra_out_t o = after_pin(n);
+      expect_bounds("waiting", n, 0, 0);
+      expect_bits("debt_waiting while waiting", 64'(o.debt_waiting), 64'(1));
+    end
+    expect_pulses("no error while waiting", RM_OVERDUE, d0, s_pin, none);
+    begin
+      dra_out_t o = in_cycle(a + 1);
+      expect_bits("an apply keeps the wait", 64'(o.debt_waiting), 64'(1));
+    end
+    begin
+      dra_out_t o = after_pin(s_pin);
+      expect_bits("debt_waiting after the ACTIVATE", 64'(o.debt_waiting), 64'(0));
+    end
+    expect_bounds("start of service by an ACTIVATE", s_pin, 0, 1);
+    expect_bounds("first tick of the service", s_pin + 1, 1, 2);
+    expect_bounds("second tick", s_pin + 5, 2, 3);
+    expect_bounds("third tick: hi narrowed", s_pin + 9, 3, 3);
+    at = '{s_pin + 13, s_pin + 17};
+    expect_pulses("OVERDUE at the fourth tick", RM_OVERDUE, d0, s_pin + 17, at);
+    // The service started by a REFRESH.
+    gen.dev_reset(2);
+    init_cycles(9);
+    s_pin = gen.last_pin + 1;
+    gen.refresh();
+    gen.idle(3);
+    settle();
+    expect_bounds("start of service by a REFRESH", s_pin, -1, 0);
+    expect_bounds("first tick after a REFRESH start", s_pin + 1, 0, 1);
+    // A device reset before the first apply: that apply keeps the debt at (0, 0).
+    gen.mon_reset(2);
+    gen.idle(2);
+    gen.dev_reset(3);
+    init_cycles(5);
+    a = gen.last_pin + 1;
+    gen.apply(start_setting);
+    init_cycles(6);
+    s_pin = gen.last_pin + 1;
+    gen.act(2);
+    gen.pre(2);
+    gen.idle(2);
+    settle();
+    begin
+      dra_out_t o = in_cycle(a + 1);
+      expect_bits("first apply after a device reset: tracked", 64'(o.debt_valid), 64'(1));
+      expect_bits("first apply after a device reset: waiting", 64'(o.debt_waiting), 64'(1));
+      expect_eq("first apply after a device reset: lo", sgn(o.debt_lo), 0);
+      expect_eq("first apply after a device reset: hi", sgn(o.debt_hi), 0);
+      expect_bits("first apply after a device reset: exact", 64'(o.debt_exact), 64'(1));
+    end
+    expect_bounds("start after the first apply", s_pin, 0, 1);
+    expect_bounds("first tick after the first apply", s_pin + 1, 1, 2);
     need_sound = 1;
   endtask
 endclass
@@ -690,6 +787,8 @@ class tst_mode_change extends dra_test;
                         output longint release_pin);
     int t = from.interval >> from.mode;
     exact_start(from);
+    // A REFRESH starts the service; with pull-in limit 0 the debt is exact: (0, 0).
+    gen.refresh();
     release_pin = gen.last_pin + 1;
     gen.idle((ticks - 1) * t + 1);
     a = gen.last_pin + 1;
@@ -702,7 +801,7 @@ class tst_mode_change extends dra_test;
     longint r;
     longint at[$];
     // 1x to 2x: (3, 3) -> D in [2, 3] -> (4, 6), tick (5, 7), limits P' = 8.
-    exact_then_apply(dra_ctrl::setting(0, 16, 4, 4), dra_ctrl::setting(1, 16, 4, 4), 3, a, r);
+    exact_then_apply(dra_ctrl::setting(0, 16, 4, 0), dra_ctrl::setting(1, 16, 4, 4), 3, a, r);
     gen.idle(45);
     settle();
     expect_bounds("1x: two ticks", a - 2, 2, 2);
@@ -710,6 +809,8 @@ class tst_mode_change extends dra_test;
       dra_out_t o = in_cycle(a + 1);
       expect_eq("1x to 2x: lo at the apply edge", sgn(o.debt_lo), 4);
       expect_eq("1x to 2x: hi at the apply edge", sgn(o.debt_hi), 6);
+      // Worst debt 3 in 1x, kept and doubled.
+      expect_eq("1x to 2x: worst debt kept, doubled", sgn(o.worst_debt), 6);
     end
     expect_bounds("2x: first tick", a, 5, 7);
     expect_bounds("2x: before the second tick", a + 7, 5, 7);
@@ -719,7 +820,7 @@ class tst_mode_change extends dra_test;
     at = '{a + 40};
     expect_pulses("2x: OVERDUE at lim_hi 9", RM_OVERDUE, a, a + 41, at);
     // 4x to 1x: (5, 5) -> D in [4, 5] -> (1, 2), tick (2, 3), T' = 16.
-    exact_then_apply(dra_ctrl::setting(2, 16, 4, 4), dra_ctrl::setting(0, 16, 4, 4), 5, a, r);
+    exact_then_apply(dra_ctrl::setting(2, 16, 4, 0), dra_ctrl::setting(0, 16, 4, 4), 5, a, r);
     gen.idle(20);
     settle();
     expect_bounds("4x: four ticks", a - 2, 4, 4);
@@ -727,12 +828,14 @@ class tst_mode_change extends dra_test;
       dra_out_t o = in_cycle(a + 1);
       expect_eq("4x to 1x: lo at the apply edge", sgn(o.debt_lo), 1);
       expect_eq("4x to 1x: hi at the apply edge", sgn(o.debt_hi), 2);
+      // Worst debt 5 in 4x reads 2 in 1x: rounded up.
+      expect_eq("4x to 1x: worst debt rounded up", sgn(o.worst_debt), 2);
     end
     expect_bounds("1x: first tick", a, 2, 3);
     expect_bounds("1x: before the second tick", a + 15, 2, 3);
     expect_bounds("1x: second tick", a + 16, 3, 4);
     // A rescale that clamps: (9, 9) in 1x with P = 8 -> D in [8, 9] -> (16, 18) -> (16, 16).
-    exact_then_apply(dra_ctrl::setting(0, 4, 8, 8), dra_ctrl::setting(1, 8, 8, 8), 9, a, r);
+    exact_then_apply(dra_ctrl::setting(0, 4, 8, 0), dra_ctrl::setting(1, 8, 8, 8), 9, a, r);
     gen.idle(6);
     settle();
     expect_bounds("1x: eight ticks", a - 2, 8, 8);
@@ -742,13 +845,27 @@ class tst_mode_change extends dra_test;
       expect_eq("clamping rescale: hi", sgn(o.debt_hi), 16);
     end
     expect_bounds("2x: first tick after the clamp", a, 17, 17);
+    // 1x to 4x from an OVERDUE at limit 8: worst debt 10 reads 40, saturated to
+    // 34; (9, 9) after the report, D in [8, 9] -> (32, 36) -> (32, 32).
+    exact_then_apply(dra_ctrl::setting(0, 4, 8, 0), dra_ctrl::setting(2, 16, 8, 8), 10, a, r);
+    gen.idle(3);
+    settle();
+    begin
+      dra_out_t o = in_cycle(a + 1);
+      dra_out_t prior = after_pin(a - 2);
+      expect_eq("1x: worst debt before the OVERDUE", sgn(prior.worst_debt), 9);
+      expect_eq("1x to 4x: worst debt saturated", sgn(o.worst_debt), 34);
+      expect_eq("1x to 4x: lo clamped", sgn(o.debt_lo), 32);
+      expect_eq("1x to 4x: hi clamped", sgn(o.debt_hi), 32);
+    end
     // An apply of the same setting widens an exact debt to two values: (2, 2)
     // after two ticks, applied off a tick: D in [1, 2].
-    exact_start(dra_ctrl::setting(0, 8, 4, 4));
+    exact_start(dra_ctrl::setting(0, 8, 4, 0));
+    gen.refresh();
     r = gen.last_pin + 1;
     gen.idle(10);
     a = gen.last_pin + 1;
-    gen.arm_apply(dra_ctrl::setting(0, 8, 4, 4));
+    gen.arm_apply(dra_ctrl::setting(0, 8, 4, 0));
     gen.idle(3);
     settle();
     expect_bounds("exact before the same-setting apply", a - 2, 2, 2);
@@ -828,8 +945,17 @@ class tst_invalid_settings extends dra_test;
     one_bad("interval 3 at 4x", bad, 5);
     bad = dra_ctrl::setting(1, 1, 1, 1);
     one_bad("interval 1 at 2x", bad, 6);
+    // Intervals that do not divide by the factor: remainder 1 at 2x, 1 to 3 at 4x.
+    bad = dra_ctrl::setting(1, 13, 1, 1);
+    one_bad("odd interval at 2x", bad, 7);
+    for (int rem = 1; rem < 4; rem++) begin
+      bad = dra_ctrl::setting(2, 4 * (3 + int'(dra_ctrl::rnd(10))) + rem, 1, 1);
+      one_bad($sformatf("interval remainder %0d at 4x", rem), bad, 7 + rem);
+    end
     // CONFIG in the cycle of an OVERDUE: the apply edge judges the old setting.
     exact_start(dra_ctrl::setting(0, 3, 0, 0));
+    // A REFRESH starts the service at (0, 0); ticks (1, 1), then OVERDUE.
+    gen.refresh();
     gen.idle(3);
     tick_pin = gen.last_pin + 1;
     gen.idle(1);
@@ -870,9 +996,10 @@ class tst_clear_in_violation extends dra_test;
     gen.act(2);
     gen.refresh();
     gen.pall();
-    // Ticks at the release and every 4 cycles: (1, 1), (0, 0) after the REFRESH,
-    // then lo_raw 3 > lim_hi 2 at the fourth tick: OVERDUE.
-    tick_pin = tick_pin + 12;
+    // The ACTIVATE starts the service (0, 1); ticks from the next cycle every 4
+    // cycles: (0, 1) with the REFRESH, (1, 2), (2, 2), then lo_raw 3 > lim_hi 2
+    // at the fourth tick: OVERDUE.
+    tick_pin = tick_pin + 13;
     while (gen.last_pin + 1 < tick_pin) gen.idle(1);
     gen.idle(1);
     // The clear acts at the edge that ends the S1 cycle of the tick.
@@ -918,7 +1045,7 @@ class tst_clear_in_violation extends dra_test;
       dra_out_t o = in_cycle(quiet + 1);
       expect_eq("refresh_count 0 after a quiet clear", longint'(o.refresh_count), 0);
       expect_bits("sticky 0 after a quiet clear", 64'(o.err_sticky), 64'(0));
-      expect_eq("worst debt: lo_raw of the clearing cycle", sgn(o.worst_debt), 1);
+      expect_eq("worst debt: lo_raw of the clearing cycle (waiting)", sgn(o.worst_debt), 0);
       expect_bits("counters 0", 64'({
                   o.overdue_count, o.excess_count, o.bank_open_count, o.config_count}), 64'(0));
     end
@@ -939,19 +1066,10 @@ class tst_legal_random extends dra_test;
   endfunction
 
   function void configure();
-    start_setting = dra_ctrl::setting(
-        int'(dra_ctrl::rnd(
-            3
-        )),
-        4 + int'(dra_ctrl::rnd(
-            30
-        )),
-        int'(dra_ctrl::rnd(
-            9
-        )),
-        int'(dra_ctrl::rnd(
-            9))
-    );
+    int mode = int'(dra_ctrl::rnd(3));
+    int interval = (1 + int'(dra_ctrl::rnd(30))) << mode;
+    start_setting =
+        dra_ctrl::setting(mode, interval, int'(dra_ctrl::rnd(9)), int'(dra_ctrl::rnd(9)));
   endfunction
 
   virtual function void knobs();
@@ -1062,8 +1180,9 @@ class tst_rate_latency extends dra_test;
     gen.arm_apply(start_setting);
     a = gen.last_pin + 1;
     gen.dev_reset(2);
-    // The release tick (1, 1), a REFRESH to (0, 0): every REFRESH after it is EXCESS.
-    gen.idle(1);
+    // A REFRESH starts the service at (0, 0); the next cancels the first tick;
+    // every REFRESH after it is EXCESS.
+    gen.refresh();
     gen.refresh();
     first = gen.last_pin + 1;
     repeat (int'(n_refs)) gen.refresh();
@@ -1102,7 +1221,7 @@ class tst_rate_latency extends dra_test;
     $display("latency cfg_apply to cfg_applied = %0d cycles (specification: 1)", apply_latency);
     expect_eq("EXCESS pulses, one per REFRESH", pulses, n_refs);
     expect_eq("refresh_count steps", judged_refs,
-              n_refs < RM_CNT_MAX - 1 ? n_refs : RM_CNT_MAX - 1);
+              n_refs < RM_CNT_MAX - 2 ? n_refs : RM_CNT_MAX - 2);  // two counted before
     expect_eq("latency pins to pulse", latency, 2);
     expect_eq("latency pins to bank view", act_latency, 2);
     expect_eq("latency apply to cfg_applied", apply_latency, 1);
@@ -1128,11 +1247,11 @@ class tst_saturation extends dra_test;
     longint n = RM_CNT_MAX + 20;
     bit     small_set = TB_CNT_W <= 8;
     exact_start(start_setting);
+    gen.refresh();
     // T = 1 and both limits 0: every cycle without a REFRESH is OVERDUE.
     if (small_set) gen.idle(int'(n));
-    // A REFRESH on every cycle: tick and REFRESH cancel at lim_lo... keep the
-    // debt exact at 0 and count REFRESHes; then with a longer interval every
-    // REFRESH is EXCESS.
+    // With a longer interval every REFRESH after the start of service is
+    // EXCESS; a tick cancels one now and then.
     gen.apply(dra_ctrl::setting(0, 10000, 0, 0));
     gen.dev_reset(2);
     gen.idle(1);

@@ -45,6 +45,7 @@ module tb_ddr_refresh_auditor;
       .debt_lo           (dut_if.debt_lo),
       .debt_hi           (dut_if.debt_hi),
       .debt_exact        (dut_if.debt_exact),
+      .debt_waiting      (dut_if.debt_waiting),
       .worst_debt        (dut_if.worst_debt),
       .refresh_count     (dut_if.refresh_count),
       .cfg_applied       (dut_if.cfg_applied),
