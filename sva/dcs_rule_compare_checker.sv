@@ -1,7 +1,7 @@
-// dcs_rule_compare_checker: bound assertions on the compare stage. A rule is
-// reported broken only for a command it judges, when it is enabled and its
-// history witnessed, and only when the spacing is short; the S2 registers
-// hold exactly what S1 decided; the record names the lowest broken rule.
+// dcs_rule_compare_checker: bound assertions on the compare stage. Every
+// rule's age and witnessed bit are rebuilt from the unit's inputs; a rule is
+// broken exactly for a command it judges, enabled, witnessed and short; the S2
+// registers hold that decision; the record names the lowest broken rule.
 module dcs_rule_compare_checker #(
     parameter int BA_W  = 4,
     parameter int FIG_W = 8,
@@ -18,15 +18,39 @@ module dcs_rule_compare_checker #(
     input logic                cmd_pre,
     input logic                cmd_pall,
     input logic                cmd_mrw,
-    input logic [        14:0] rule_to,
-    input logic [15*FIG_W-1:0] rule_age,
-    input logic [        14:0] rule_wit,
+    input logic [   FIG_W-1:0] bank_act_age,
+    input logic                bank_act_wit,
+    input logic [   FIG_W-1:0] bank_pre_age,
+    input logic                bank_pre_wit,
+    input logic [   FIG_W-1:0] bank_rd_age,
+    input logic                bank_rd_wit,
+    input logic [   FIG_W-1:0] bank_wr_age,
+    input logic                bank_wr_wit,
+    input logic [   FIG_W-1:0] last_act_age,
+    input logic                last_act_wit,
+    input logic [    BA_W-1:0] last_act_bank,
+    input logic [   FIG_W-1:0] rrd_age,
+    input logic                rrd_wit,
+    input logic [   FIG_W-1:0] faw_age,
+    input logic                faw_wit,
+    input logic [   FIG_W-1:0] last_col_age,
+    input logic                last_col_wit,
+    input logic [   FIG_W-1:0] last_rd_age,
+    input logic                last_rd_wit,
+    input logic [    BA_W-1:0] last_rd_bank,
+    input logic [   FIG_W-1:0] last_wr_age,
+    input logic                last_wr_wit,
+    input logic [    BA_W-1:0] last_wr_bank,
+    input logic [   FIG_W-1:0] last_ref_age,
+    input logic                last_ref_wit,
+    input logic [   FIG_W-1:0] last_mrw_age,
+    input logic                last_mrw_wit,
+    input logic [   FIG_W-1:0] xpr_age,
+    input logic                xpr_wit,
     input logic [        14:0] judge_en,
     input logic [15*FIG_W-1:0] fig_flat,
     input logic [    TS_W-1:0] ts_now,
-    input logic [    BA_W-1:0] last_act_bank,
-    input logic [    BA_W-1:0] last_rd_bank,
-    input logic [    BA_W-1:0] last_wr_bank,
+    input logic [        14:0] rule_to,
     input logic                s2_cmd,
     input logic [         3:0] s2_kind,
     input logic [    BA_W-1:0] s2_bank,
@@ -60,11 +84,58 @@ module dcs_rule_compare_checker #(
     to_expect[RULE_XPR] = cmd_any;
   end
 
+  // Each rule's age and witnessed bit, rebuilt from the unit's inputs by the
+  // specification's table: PRECHARGE_ALL takes the last ACTIVATE, WRITE or
+  // READ to any bank, every other command its own bank's or the global age.
+  logic [RULES*FIG_W-1:0] age_expect;
+  logic [      RULES-1:0] wit_expect;
+  always_comb begin
+    age_expect[RULE_RCD*FIG_W+:FIG_W] = bank_act_age;
+    wit_expect[RULE_RCD]              = bank_act_wit;
+    age_expect[RULE_RP*FIG_W+:FIG_W]  = bank_pre_age;
+    wit_expect[RULE_RP]               = bank_pre_wit;
+    age_expect[RULE_RC*FIG_W+:FIG_W]  = bank_act_age;
+    wit_expect[RULE_RC]               = bank_act_wit;
+    age_expect[RULE_RRD*FIG_W+:FIG_W] = rrd_age;
+    wit_expect[RULE_RRD]              = rrd_wit;
+    age_expect[RULE_FAW*FIG_W+:FIG_W] = faw_age;
+    wit_expect[RULE_FAW]              = faw_wit;
+    age_expect[RULE_CCD*FIG_W+:FIG_W] = last_col_age;
+    wit_expect[RULE_CCD]              = last_col_wit;
+    age_expect[RULE_RTW*FIG_W+:FIG_W] = last_rd_age;
+    wit_expect[RULE_RTW]              = last_rd_wit;
+    age_expect[RULE_WTR*FIG_W+:FIG_W] = last_wr_age;
+    wit_expect[RULE_WTR]              = last_wr_wit;
+    age_expect[RULE_RFC*FIG_W+:FIG_W] = last_ref_age;
+    wit_expect[RULE_RFC]              = last_ref_wit;
+    age_expect[RULE_MRD*FIG_W+:FIG_W] = last_mrw_age;
+    wit_expect[RULE_MRD]              = last_mrw_wit;
+    age_expect[RULE_MOD*FIG_W+:FIG_W] = last_mrw_age;
+    wit_expect[RULE_MOD]              = last_mrw_wit;
+    age_expect[RULE_XPR*FIG_W+:FIG_W] = xpr_age;
+    wit_expect[RULE_XPR]              = xpr_wit;
+    if (cmd_pall) begin
+      age_expect[RULE_RAS*FIG_W+:FIG_W] = last_act_age;
+      wit_expect[RULE_RAS]              = last_act_wit;
+      age_expect[RULE_WR*FIG_W+:FIG_W]  = last_wr_age;
+      wit_expect[RULE_WR]               = last_wr_wit;
+      age_expect[RULE_RTP*FIG_W+:FIG_W] = last_rd_age;
+      wit_expect[RULE_RTP]              = last_rd_wit;
+    end else begin
+      age_expect[RULE_RAS*FIG_W+:FIG_W] = bank_act_age;
+      wit_expect[RULE_RAS]              = bank_act_wit;
+      age_expect[RULE_WR*FIG_W+:FIG_W]  = bank_wr_age;
+      wit_expect[RULE_WR]               = bank_wr_wit;
+      age_expect[RULE_RTP*FIG_W+:FIG_W] = bank_rd_age;
+      wit_expect[RULE_RTP]              = bank_rd_wit;
+    end
+  end
+
   // Short against the figure, rule by rule.
   logic [RULES-1:0] short_now;
   always_comb begin
     for (int rule = 0; rule < RULES; rule++) begin
-      short_now[rule] = rule_age[rule*FIG_W+:FIG_W] < fig_flat[rule*FIG_W+:FIG_W];
+      short_now[rule] = age_expect[rule*FIG_W+:FIG_W] < fig_flat[rule*FIG_W+:FIG_W];
     end
   end
 
@@ -73,12 +144,12 @@ module dcs_rule_compare_checker #(
   logic [FIG_W-1:0] low_spacing_expect;
   logic [ BA_W-1:0] bank_expect;
   always_comb begin
-    broken_now         = to_expect & rule_wit & judge_en & short_now;
+    broken_now         = to_expect & wit_expect & judge_en & short_now;
     low_spacing_expect = '0;
     bank_expect        = cmd_bank;
     for (int rule = RULES - 1; rule >= 0; rule--) begin
       if (broken_now[rule]) begin
-        low_spacing_expect = rule_age[rule*FIG_W+:FIG_W];
+        low_spacing_expect = age_expect[rule*FIG_W+:FIG_W];
         bank_expect = !cmd_pall ? cmd_bank
             : (rule == RULE_RAS) ? last_act_bank
             : (rule == RULE_WR) ? last_wr_bank
@@ -103,10 +174,10 @@ module dcs_rule_compare_checker #(
     past_cmd_any     <= cmd_any;
     past_kind        <= cmd_kind;
     past_ts          <= ts_now;
-    past_observed    <= to_expect & rule_wit;
+    past_observed    <= to_expect & wit_expect;
     past_broken      <= broken_now;
     past_judge_en    <= judge_en;
-    past_age         <= rule_age;
+    past_age         <= age_expect;
     past_fig         <= fig_flat;
     past_low_spacing <= low_spacing_expect;
     past_bank        <= bank_expect;
@@ -121,9 +192,22 @@ module dcs_rule_compare_checker #(
   a_s2_takes_s1 :
   assert property (@(posedge clk) running
       |-> (s2_cmd == past_cmd_any) && (s2_kind == past_kind) && (s2_ts == past_ts)
-          && (s2_observed == past_observed) && (s2_broken == past_broken)
-          && (s2_spacing_flat == past_age))
+          && (s2_observed == past_observed) && (s2_broken == past_broken))
   else $error("dcs_rule_compare: S2 registers differ from the S1 decision");
+
+  // The spacing of every observed rule is its rebuilt age; the others carry
+  // nothing the status or the record uses.
+  logic [RULES*FIG_W-1:0] observed_mask;
+  always_comb begin
+    for (int rule = 0; rule < RULES; rule++) begin
+      observed_mask[rule*FIG_W+:FIG_W] = {FIG_W{past_observed[rule]}};
+    end
+  end
+
+  a_spacing_is_age :
+  assert property (@(posedge clk) running
+      |-> (s2_spacing_flat & observed_mask) == (past_age & observed_mask))
+  else $error("dcs_rule_compare: an observed spacing is not the age the rule takes");
 
   a_broken_only_enabled_witnessed :
   assert property (@(posedge clk) running |-> ((s2_broken & ~(s2_observed & past_judge_en)) == '0))
