@@ -1,6 +1,7 @@
 // dcs_viol_fifo_checker: bound assertions on the violation FIFO. Never over
 // full, occupancy matches the entries, the stream holds while stalled, empty
-// entries read 0, and a record is dropped exactly when no entry is free.
+// entries read 0, a record is dropped exactly when no entry is free, and the
+// head is the oldest record of a queue model kept here.
 module dcs_viol_fifo_checker #(
     parameter int VIOL_DEPTH = 4,
     parameter int BA_W       = 4,
@@ -41,7 +42,6 @@ module dcs_viol_fifo_checker #(
   logic               past_overflow;
   logic [  OCC_W-1:0] past_occ;
   logic [ENTRY_W-1:0] past_head;
-  logic [ENTRY_W-1:0] past_incoming;
   always_ff @(posedge clk) begin
     past_rst_n    <= rst_n;
     past_valid    <= m_viol_valid;
@@ -50,7 +50,6 @@ module dcs_viol_fifo_checker #(
     past_overflow <= overflow_evt;
     past_occ      <= viol_occupancy;
     past_head     <= head;
-    past_incoming <= incoming;
   end
 
   wire running = rst_n && past_rst_n;
@@ -103,12 +102,80 @@ module dcs_viol_fifo_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) m_viol_valid |-> (m_viol_rules != '0))
   else $error("dcs_viol_fifo: a record with no rule");
 
-  // A push into an empty FIFO, or with the only record leaving, is the head.
-  a_push_to_head :
-  assert property (@(posedge clk) running && past_push
-      && ((past_occ == '0) || ((past_occ == OCC_W'(1)) && past_pop))
-      |-> head == past_incoming)
-  else $error("dcs_viol_fifo: record pushed into an empty FIFO is not at the head");
+  // Queue model, kept by the specification's order at each edge: a transfer
+  // takes the oldest record, then a record finds the lowest free entry or is
+  // dropped. The model's own count decides both, not the unit's.
+  logic        [ENTRY_W-1:0] model_entry             [VIOL_DEPTH];
+  int unsigned               model_count;
+  logic        [ENTRY_W-1:0] model_entry_next        [VIOL_DEPTH];
+  int unsigned               model_count_next;
+  logic                      model_pop;
+  logic                      model_drop;
+  // Checker-only flag: the model is exact from the first reset edge on.
+  /* verilator lint_off PROCASSINIT */
+  logic                      model_reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_comb begin
+    model_pop        = (model_count != 0) && m_viol_ready;
+    model_count_next = model_count;
+    for (int slot = 0; slot < VIOL_DEPTH; slot++) begin
+      model_entry_next[slot] = model_entry[slot];
+    end
+    if (model_pop) begin
+      for (int slot = 0; slot < VIOL_DEPTH - 1; slot++) begin
+        model_entry_next[slot] = model_entry[slot+1];
+      end
+      model_entry_next[VIOL_DEPTH-1] = '0;
+      model_count_next = model_count - 1;
+    end
+    model_drop = (s2_broken != '0) && (model_count_next == VIOL_DEPTH);
+    if ((s2_broken != '0) && !model_drop) begin
+      model_entry_next[model_count_next] = incoming;
+      model_count_next = model_count_next + 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      model_reset_seen <= 1'b1;
+      model_count      <= 0;
+      for (int slot = 0; slot < VIOL_DEPTH; slot++) begin
+        model_entry[slot] <= '0;
+      end
+    end else begin
+      model_count <= model_count_next;
+      for (int slot = 0; slot < VIOL_DEPTH; slot++) begin
+        model_entry[slot] <= model_entry_next[slot];
+      end
+    end
+  end
+
+  // The head is the model's oldest record in every cycle, so the record of
+  // every transfer is checked in order, whatever the occupancy at its push.
+  a_head_is_model :
+  assert property (@(posedge clk) disable iff (!rst_n) model_reset_seen
+      |-> (m_viol_valid == (model_count != 0)) && (head == model_entry[0]))
+  else
+    $error(
+        "dcs_viol_fifo: head %h valid %b, model head %h of %0d records",
+        head,
+        m_viol_valid,
+        model_entry[0],
+        model_count
+    );
+
+  a_occupancy_is_model :
+  assert property (@(posedge clk) disable iff (!rst_n) model_reset_seen
+      |-> (int'(viol_occupancy) == model_count) && (overflow_evt == model_drop))
+  else
+    $error(
+        "dcs_viol_fifo: occupancy %0d overflow %b, model %0d records, drop %b",
+        viol_occupancy,
+        overflow_evt,
+        model_count,
+        model_drop
+    );
 
   // Meaningful in a four-state simulator or on a netlist; Verilator is
   // two-state and cannot produce an unknown value here.
