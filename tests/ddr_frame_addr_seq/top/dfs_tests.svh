@@ -675,8 +675,11 @@ class tst_late_attach extends dfs_test;
     drv.nxt.rst_n = 0;
     r = drv.now();
     drv.n_resets++;
-    // During the reset the controller goes on.
-    for (int i = 0; i < 2; i++) send(ctrl.in_order(0), n);
+    // During the reset the controller goes on; an apply in its last cycle
+    // is ignored.
+    send(ctrl.in_order(0), n);
+    drv.set_apply(c);
+    send(ctrl.in_order(0), n);
     drv.nxt.rst_n = 1;
     for (int i = 0; i < 3; i++) send(ctrl.in_order(0), n);
     drv.idle(2);
@@ -706,6 +709,7 @@ class tst_late_attach extends dfs_test;
       expect_eq("expected address 0 after a reset edge", expect_of(cyc, 0), 0);
       expect_eq("error address 0 after a reset edge", err_addr_of(cyc, 0), 0);
     end
+    expect_eq("an apply during reset is ignored", 64'(at(r + 3).cfg_applied), 0);
     expect_eq("pipeline order", 64'(nj2 + 1), 64'(r));
     expect_eq("JUMPs in the pipeline lost", 64'(pulses(TB_C_JUMP, a, n)), 0);
     expect_eq("nothing claimed before the apply", 64'(at(na + 2).claimed_count), 0);
