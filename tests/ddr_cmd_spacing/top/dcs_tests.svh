@@ -724,6 +724,22 @@ class tst_dev_reset_xpr extends dcs_test;
       end
       gen.idle(10);
     end
+    // A figure of 1: a command in the release cycle (spacing 0) breaks it, one
+    // a cycle later meets it.
+    gen.apply(only_rule(R_XPR, 1));
+    gen.idle(4);
+    gen.device_reset(2);
+    m = mark();
+    gen.cmd(K_ACT, 0);
+    rel = gen.k;
+    gen.idle(6);
+    expect_record("XPR of 1, command in the release cycle", m, 15'(1 << R_XPR), K_ACT, 0, 0, rel);
+    gen.device_reset(2);
+    gen.idle(1);
+    m = mark();
+    gen.cmd(K_ACT, 0);
+    gen.idle(6);
+    expect_no_record("XPR of 1, command one cycle after the release", m);
     // No history across the device reset: a pair of each rule that straddles a
     // device reset is met; the same pair after the release is judged.
     for (int r = 0; r < TB_RULES - 1; r++) begin
@@ -1023,7 +1039,7 @@ class tst_random extends dcs_test;
 
   function new(string n, dcs_vif_t v, int unsigned s);
     super.new(n, v, s);
-    cycles = 12000;
+    cycles = 30000;
     idle_pct = 25;
     inject_pct = 0;
     dev_reset_per_10k = 4;
@@ -1031,7 +1047,7 @@ class tst_random extends dcs_test;
     apply_per_10k = 8;
     clear_per_10k = 20;
     expect_none = 1;
-    watchdog_cycles = 60000;
+    watchdog_cycles = 120000;
   endfunction
 
   task body();
