@@ -8,7 +8,7 @@ JOBS      ?= $(shell nproc)
 VERILATOR ?= verilator
 
 # Each block: its unit prefix and the parameter overrides of its small set.
-ALL_BLOCKS := ddr_cmd_monitor
+ALL_BLOCKS := ddr_cmd_monitor ddr_cmd_spacing ddr_frame_addr_seq
 prefix.ddr_cmd_monitor     := dcm
 small.ddr_cmd_monitor      := -GBANKS=8 -GPEND_DEPTH=4
 prefix.ddr_cmd_spacing     := dcs
@@ -26,6 +26,11 @@ rtl_of   = $(shell grep '\.v$$' rtl/$(1).f)
 sva_of   = $(wildcard $(patsubst rtl/%.v,sva/%_checker.sv,$(call rtl_of,$(1))))
 units_of = $(patsubst tests/$(1)/unit/%.sv,%,$(wildcard tests/$(1)/unit/tb_*.sv))
 FORMAL_PROPS := $(wildcard sva/formal/*_props.sv)
+# A system bench (tests/<block>/system/bench.f) names the file lists of every
+# block it joins; its checkers are those of all their units.
+sys_lists_of = $(shell sed -n 's|^-f \(rtl/.*\.f\)$$|\1|p' tests/$(1)/system/bench.f 2>/dev/null)
+sys_sva_of   = $(sort $(foreach l,$(call sys_lists_of,$(1)), \
+                 $(wildcard $(patsubst rtl/%.v,sva/%_checker.sv,$(shell grep '\.v$$' $(l))))))
 
 .PHONY: all lint lint-format lint-formal test elab coverage formal mutants synth pnr clean
 all: lint test elab
@@ -55,6 +60,11 @@ lint-%:
 	  slang -Irtl $(call rtl_of,$*) $(call sva_of,$*) tests/$*/unit/$$tb.sv --top $$tb -Werror || exit 1; \
 	done
 	slang -Irtl -Itests/$*/top -f rtl/$*.f $(call sva_of,$*) -f tests/$*/top/bench.f --top tb_$* -Werror
+	@if [ -f tests/$*/system/bench.f ]; then set -x; \
+	  $(VERILATOR) --lint-only -Wall --timing -Irtl -Itests/$*/top $(call sys_sva_of,$*) \
+	    -f tests/$*/system/bench.f --top-module tb_$(prefix.$*)_system && \
+	  slang -Irtl -Itests/$*/top $(call sys_sva_of,$*) -f tests/$*/system/bench.f \
+	    --top tb_$(prefix.$*)_system -Werror; fi
 
 # The monitor's one-expression proof properties, each with its unit.
 lint-formal:
@@ -67,7 +77,8 @@ lint-formal:
 
 # --verify takes one file at a time; any file that would change fails lint.
 FORMAT_FILES = $(sort $(foreach b,$(BLOCKS),$(call rtl_of,$(b)) $(wildcard rtl/$(prefix.$(b))_defs.vh) \
-                 $(call sva_of,$(b)) $(wildcard tests/$(b)/unit/*.sv tests/$(b)/top/*.sv tests/$(b)/top/*.svh)) \
+                 $(call sva_of,$(b)) $(wildcard tests/$(b)/unit/*.sv tests/$(b)/top/*.sv tests/$(b)/top/*.svh \
+                 tests/$(b)/system/*.sv)) \
                  $(FORMAL_PROPS))
 lint-format:
 	@bad=0; for f in $(FORMAT_FILES); do \

@@ -24,7 +24,12 @@ build_one() {
   shift 3
   rtl=$(grep '\.v$' "rtl/$block.f" | tr '\n' ' ')
   sva=$(for f in $rtl; do f=${f#rtl/}; [ -f "sva/${f%.v}_checker.sv" ] && echo "sva/${f%.v}_checker.sv"; done | tr '\n' ' ')
-  if [ "$top" = "tb_$block" ]; then
+  if [ "${top%_system}" != "$top" ]; then
+    # A system bench names every block's file list in its own bench.f.
+    rtl=$(sed -n 's|^-f \(rtl/.*\.f\)$|\1|p' "tests/$block/system/bench.f" | xargs grep -h '\.v$' | sort -u | tr '\n' ' ')
+    sva=$(for f in $rtl; do f=${f#rtl/}; [ -f "sva/${f%.v}_checker.sv" ] && echo "sva/${f%.v}_checker.sv"; done | tr '\n' ' ')
+    srcs="-Itests/$block/top $sva -f tests/$block/system/bench.f"
+  elif [ "$top" = "tb_$block" ]; then
     srcs="-Itests/$block/top -f rtl/$block.f $sva -f tests/$block/top/bench.f"
   else
     srcs="$rtl $sva tests/$block/unit/$top.sv"
@@ -63,7 +68,8 @@ run_one() {
 }
 export -f build_one run_one
 
-# Run names: "<block>:<bench>[_<overrides>]:<seed>" and "<block>:top:<test>:<set>:<seed>".
+# Run names: "<block>:<bench>[_<overrides>]:<seed>", "<block>:top:<test>:<set>:<seed>"
+# and "<block>:system:<set>:<seed>".
 builds=() runs=() missing=0
 for entry in $BLOCKS; do
   block=${entry%%:*} prefix=${entry#*:}
@@ -84,6 +90,13 @@ for entry in $BLOCKS; do
     builds+=("$block $block/top-$set tb_$block${flag:+ $flag}")
     runs+=("$block:top:$test:$set:$seed $block/top-$set tb_$block $seed +test=$test")
   done <"$cases/top_tests.txt"
+  # Optional: a system bench with another block, tests/<block>/system/.
+  [ -f "$cases/system_tests.txt" ] && while read -r seed set; do
+    [ -z "${seed:-}" ] || [ "${seed:0:1}" = "#" ] && continue
+    if [ "$set" = small ]; then flag=+define+${prefix^^}_SMALL; else flag=; fi
+    builds+=("$block $block/system-$set tb_${prefix}_system${flag:+ $flag}")
+    runs+=("$block:system:$set:$seed $block/system-$set tb_${prefix}_system $seed")
+  done <"$cases/system_tests.txt"
 done
 
 # No line may end in a blank: xargs -L would join it with the next one.
