@@ -521,7 +521,8 @@ class dra_ref_model;
     else if (kind == RM_K_REFRESH) foreach (view[b]) if (view[b] == RM_OPEN) view[b] = RM_UNKNOWN;
     foreach (view[b]) ni.view_trans[old_view[b]][view[b]]++;
 
-    // Debt bounds and timer for the next cycle, first row that applies.    ni.start = start;
+    // Debt bounds and timer for the next cycle, first row that applies.
+    ni.start = start;
     // A wait of more than P + I + 2 intervals.
     span = lim_hi - lim_lo + 1;
     ni.long_wait = start && wait_cycles > longint'(span) * longint'(period);

@@ -770,6 +770,35 @@ class tst_device_reset_exact extends dra_test;
     end
     expect_bounds("start after the first apply", s_pin, 0, 1);
     expect_bounds("first tick after the first apply", s_pin + 1, 1, 2);
+    // Both limits 0: a start by a REFRESH and one by an ACTIVATE are exact, (0, 0).
+    gen.dev_reset(2);
+    gen.apply(dra_ctrl::setting(0, 4, 0, 0));
+    init_cycles(3);
+    s_pin = gen.last_pin + 1;
+    gen.refresh();
+    gen.idle(2);
+    gen.dev_reset(2);
+    init_cycles(3);
+    a = gen.last_pin + 1;
+    gen.act(3);
+    gen.pre(3);
+    settle();
+    expect_bounds("limits 0: start by a REFRESH", s_pin, 0, 0);
+    expect_bounds("limits 0: first tick after it", s_pin + 1, 1, 1);
+    expect_bounds("limits 0: start by an ACTIVATE", a, 0, 0);
+    expect_bounds("limits 0: first tick after it", a + 1, 1, 1);
+    // A start of service in the cycle an apply ends: the apply rescales its range.
+    gen.dev_reset(2);
+    gen.apply(start_setting);
+    init_cycles(3);
+    s_pin = gen.last_pin + 1;
+    gen.act(1);
+    gen.arm_apply(start_setting);
+    gen.pre(1);
+    gen.idle(2);
+    settle();
+    expect_bounds("start in an apply cycle", s_pin, 0, 1);
+    expect_bounds("first tick after a start in an apply cycle", s_pin + 1, 1, 2);
     need_sound = 1;
   endtask
 endclass
