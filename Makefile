@@ -8,7 +8,7 @@ JOBS      ?= $(shell nproc)
 VERILATOR ?= verilator
 
 # Each block: its unit prefix and the parameter overrides of its small set.
-ALL_BLOCKS := ddr_cmd_monitor ddr_cmd_spacing ddr_frame_addr_seq
+ALL_BLOCKS := ddr_cmd_monitor ddr_cmd_spacing ddr_refresh_auditor ddr_frame_addr_seq
 prefix.ddr_cmd_monitor     := dcm
 small.ddr_cmd_monitor      := -GBANKS=8 -GPEND_DEPTH=4
 prefix.ddr_cmd_spacing     := dcs
