@@ -1,6 +1,7 @@
-// dfs_region_match_checker: bound assertions on the region match. At most one
-// stream claims a transfer, and only an active stream of the transfer's
-// direction whose region held its address; the next address stays in the region.
+// dfs_region_match_checker: bound assertions on the region match. A claim is
+// made exactly by the active stream of the transfer's direction whose region
+// held its address; its next address and wrap follow the step rebuilt from the
+// tap and the configuration; unplaced events and drops are exact.
 module dfs_region_match_checker #(
     parameter STREAMS = 4,
     parameter ADDR_W  = 30,
@@ -38,7 +39,10 @@ module dfs_region_match_checker #(
     input logic [           STREAMS-1:0] unplaced_drop
 );
 
+  `include "dfs_defs.vh"
+
   localparam END_W = ADDR_W + 1;
+  localparam BEATS_W = BL_MAX + 1;
 
   logic                      past_rst_n;
   logic                      past_tap_valid;
@@ -80,6 +84,20 @@ module dfs_region_match_checker #(
   logic [STREAMS-1:0] next_in_region;
   logic [STREAMS-1:0] base_right;
   logic [STREAMS-1:0] burst_right;
+  logic [STREAMS-1:0] cand_expect;
+  logic [STREAMS-1:0] wrap_right;
+  logic [STREAMS-1:0] next_right;
+
+  // Beats of a code by the specification's encoding: 2, 4, 8, 16 for 1 to 4.
+  function automatic logic [BEATS_W-1:0] beats(input logic [2:0] code);
+    case (code)
+      3'd1: return BEATS_W'(2);
+      3'd2: return BEATS_W'(4);
+      3'd3: return BEATS_W'(8);
+      3'd4: return BEATS_W'(16);
+      default: return '0;
+    endcase
+  endfunction
   genvar stream;
   generate
     for (stream = 0; stream < STREAMS; stream = stream + 1) begin : g_stream
@@ -91,6 +109,19 @@ module dfs_region_match_checker #(
       assign base_right[stream] = match_at_base == (match_addr == past_base[stream*ADDR_W+:ADDR_W]);
       assign burst_right[stream] = match_burst_ok
           == (past_tap_burst_known && (past_tap_burst_len == past_burst[stream*3+:3]));
+      assign cand_expect[stream] = past_enable[stream] && (past_dir[stream] == past_tap_dir);
+      // Step, next and wrap of this stream, from the tapped length if known,
+      // else the stream's own, against the region the S1 compare used.
+      wire [BEATS_W-1:0] step_expect = past_tap_burst_known ? beats(
+          past_tap_burst_len
+      ) : beats(
+          past_burst[stream*3+:3]
+      );
+      wire [END_W-1:0] next_expect = {1'b0, past_tap_addr} + END_W'(step_expect);
+      wire wrap_expect = (next_expect >= past_end[stream*END_W+:END_W]);
+      assign wrap_right[stream] = (match_wrap == wrap_expect);
+      assign next_right[stream] = match_next
+          == (wrap_expect ? past_base[stream*ADDR_W+:ADDR_W] : next_expect[ADDR_W-1:0]);
     end
   endgenerate
 
@@ -134,6 +165,35 @@ module dfs_region_match_checker #(
   a_burst_verdict :
   assert property (@(posedge clk) disable iff (!rst_n) past_rst_n |-> (claim & ~burst_right) == '0)
   else $error("dfs_region_match: burst verdict wrong for the claiming stream");
+
+  // A claim exactly where the specification puts one: a transfer, placed, of
+  // the stream's direction, inside its region in S1, the stream active in S2.
+  a_claim_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_rst_n |-> claim == ({STREAMS{past_tap_valid}} & was_in_region & active))
+  else
+    $error(
+        "dfs_region_match: claim %b, expected %b",
+        claim,
+        {STREAMS{past_tap_valid}} & was_in_region & active
+    );
+
+  a_wrap_and_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_rst_n |-> (claim & ~(wrap_right & next_right)) == '0)
+  else
+    $error(
+        "dfs_region_match: next %h wrap %b wrong for the claiming stream", match_next, match_wrap
+    );
+
+  a_unplaced_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_rst_n |-> (unplaced_evt == (past_tap_valid && !past_tap_placed && applied))
+          && (unplaced_drop == ({STREAMS{unplaced_evt}} & cand_expect & active)))
+  else
+    $error(
+        "dfs_region_match: unplaced %b drop %b against the transfer", unplaced_evt, unplaced_drop
+    );
 
   a_unplaced_not_claimed :
   assert property (@(posedge clk) disable iff (!rst_n) unplaced_evt |-> (claim == '0))
