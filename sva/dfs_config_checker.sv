@@ -1,6 +1,8 @@
 // dfs_config_checker: bound assertions on the configuration unit. Registers load
-// only on an apply; judging flags change only at a check edge; active regions
-// never overlap; active and refused streams partition the enabled ones.
+// only on an apply; judging flags change only at a check edge; an active stream
+// has a legal burst code and whole bursts in a non-empty region inside the
+// address space, and active regions never overlap; active and refused streams
+// partition the enabled ones.
 module dfs_config_checker #(
     parameter STREAMS = 4,
     parameter ADDR_W  = 30
@@ -40,6 +42,7 @@ module dfs_config_checker #(
   // active_overlap[s*STREAMS+t]: two distinct active streams share an address.
   logic [STREAMS*STREAMS-1:0] active_overlap;
   logic [STREAMS-1:0] end_wrong;
+  logic [STREAMS-1:0] burst_wrong;
   genvar stream;
   genvar other;
   generate
@@ -61,6 +64,14 @@ module dfs_config_checker #(
       assign end_wrong[stream] = active[stream]
           && ((stream_end_flat[stream*END_W+:END_W] <= {1'b0, stream_base_flat[stream*ADDR_W+:ADDR_W]})
               || (stream_end_flat[stream*END_W+:END_W] > {1'b1, {ADDR_W{1'b0}}}));
+      // C1 and C3 on the registered setting: a code of 1 to 4, and a length
+      // (end - base) that holds whole bursts of 2**code beats.
+      wire [2:0] code = stream_burst_flat[stream*3+:3];
+      wire [END_W-1:0] frame_len = stream_end_flat[stream*END_W+:END_W]
+          - {1'b0, stream_base_flat[stream*ADDR_W+:ADDR_W]};
+      wire code_legal = (code >= 3'd1) && (code <= 3'd4);
+      wire len_whole = code_legal && ((frame_len % (END_W'(1) << code)) == '0);
+      assign burst_wrong[stream] = active[stream] && !(code_legal && len_whole);
     end
   endgenerate
 
@@ -160,6 +171,14 @@ module dfs_config_checker #(
   a_active_region_sane :
   assert property (@(posedge clk) disable iff (!rst_n) !check_now |-> end_wrong == '0)
   else $error("dfs_config: an active region is empty or runs past the address space");
+
+  a_active_burst_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) !check_now |-> burst_wrong == '0)
+  else
+    $error(
+        "dfs_config: active streams %b with an illegal burst code or a length of part bursts",
+        burst_wrong
+    );
 
   a_nothing_before_apply :
   assert property (@(posedge clk) disable iff (!rst_n) !applied |-> (active == '0) && (cfg_err == '0))
