@@ -1,6 +1,7 @@
-// dfs_stream_tracker_checker: bound assertions on one stream's tracker. The
-// position becomes known only at an anchor, a frame is counted only at a wrap,
-// the frame count saturates, events need a claim, and the error flag is sticky.
+// dfs_stream_tracker_checker: bound assertions on one stream's tracker. A
+// shadow position kept here by the specification's verdict table gives the
+// expected position, frame count and verdict of every transfer; the frame count
+// saturates, events need a claim, and the error flag is sticky.
 module dfs_stream_tracker_checker #(
     parameter ADDR_W = 30,
     parameter CNT_W  = 16
@@ -30,12 +31,72 @@ module dfs_stream_tracker_checker #(
 
   `include "dfs_defs.vh"
 
+  localparam [CNT_W-1:0] CNT_ONE = {{(CNT_W - 1) {1'b0}}, 1'b1};
   localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
 
-  wire               complete = (match_outcome == OUTCOME_COMPLETE);
-  wire               in_order = known && (match_addr == expect_addr);
-  wire               advance = claim && (complete || in_order);
   wire               any_evt = jump_evt || short_evt || lost_evt || burst_evt;
+
+  // Shadow position, kept from the unit's inputs by the specification's
+  // verdict table and edge order (reset, restart, claim, drop); the verdict
+  // is judged against it, never against the unit's own position.
+  logic              model_known;
+  logic [ADDR_W-1:0] model_expect;
+  logic [ CNT_W-1:0] model_frames;
+  logic              verdict_jump;
+  logic              verdict_short;
+  logic              verdict_lost;
+  logic              verdict_burst;
+  logic              verdict_moves;
+  // Checker-only flag: the shadow is exact from the first reset edge on.
+  /* verilator lint_off PROCASSINIT */
+  logic              model_reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_comb begin
+    verdict_jump  = 1'b0;
+    verdict_short = 1'b0;
+    verdict_lost  = 1'b0;
+    verdict_burst = 1'b0;
+    verdict_moves = 1'b0;
+    if (claim) begin
+      case (match_outcome)
+        OUTCOME_COMPLETE: begin
+          // Anchor, in order, SHORT_FRAME or JUMP: the position follows.
+          verdict_moves = 1'b1;
+          verdict_burst = !match_burst_ok;
+          if (model_known && (match_addr != model_expect)) begin
+            verdict_short = match_at_base;
+            verdict_jump  = !match_at_base;
+          end
+        end
+        default: begin
+          // A hole: it fills the expected slot only where there is one.
+          verdict_lost  = 1'b1;
+          verdict_moves = model_known && (match_addr == model_expect);
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      model_reset_seen <= 1'b1;
+      model_known      <= 1'b0;
+      model_expect     <= '0;
+      model_frames     <= '0;
+    end else if (restart) begin
+      model_known  <= 1'b0;
+      model_expect <= '0;
+      model_frames <= '0;
+    end else if (verdict_moves) begin
+      model_known  <= 1'b1;
+      model_expect <= match_next;
+      if (match_wrap && (model_frames != CNT_MAX)) model_frames <= model_frames + CNT_ONE;
+    end else if (drop) begin
+      model_known  <= 1'b0;
+      model_expect <= '0;
+    end
+  end
 
   logic              past_rst_n;
   logic              past_restart;
@@ -43,12 +104,8 @@ module dfs_stream_tracker_checker #(
   logic              past_claim;
   logic              past_drop;
   logic              past_complete;
-  logic              past_advance;
-  logic              past_wrap;
-  logic [ADDR_W-1:0] past_next;
   logic [ADDR_W-1:0] past_addr;
   logic              past_known;
-  logic [ADDR_W-1:0] past_expect;
   logic [ CNT_W-1:0] past_frames;
   logic              past_err_flag;
   logic [ADDR_W-1:0] past_err_addr;
@@ -60,13 +117,9 @@ module dfs_stream_tracker_checker #(
     past_clear    <= clear_sticky;
     past_claim    <= claim;
     past_drop     <= drop;
-    past_complete <= complete;
-    past_advance  <= advance;
-    past_wrap     <= match_wrap;
-    past_next     <= match_next;
+    past_complete <= (match_outcome == OUTCOME_COMPLETE);
     past_addr     <= match_addr;
     past_known    <= known;
-    past_expect   <= expect_addr;
     past_frames   <= frames;
     past_err_flag <= err_flag;
     past_err_addr <= err_addr;
@@ -74,6 +127,35 @@ module dfs_stream_tracker_checker #(
   end
 
   wire run = past_rst_n && !past_restart;
+
+  a_position_is_model :
+  assert property (@(posedge clk) disable iff (!rst_n) model_reset_seen
+      |-> (known == model_known) && (expect_addr == model_expect) && (frames == model_frames))
+  else
+    $error(
+        "dfs_stream_tracker: position %b %h frames %0d, shadow %b %h frames %0d",
+        known,
+        expect_addr,
+        frames,
+        model_known,
+        model_expect,
+        model_frames
+    );
+
+  a_verdict_table :
+  assert property (@(posedge clk) disable iff (!rst_n) model_reset_seen
+      |-> {jump_evt, short_evt, lost_evt, burst_evt}
+          == {verdict_jump, verdict_short, verdict_lost, verdict_burst})
+  else
+    $error(
+        "dfs_stream_tracker: verdict %b, the table gives %b",
+        {
+          jump_evt, short_evt, lost_evt, burst_evt
+        },
+        {
+          verdict_jump, verdict_short, verdict_lost, verdict_burst
+        }
+    );
 
   a_known_only_after_anchor :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -89,29 +171,14 @@ module dfs_stream_tracker_checker #(
       past_rst_n && past_restart |-> !known && (frames == '0))
   else $error("dfs_stream_tracker: position or frame count survived a restart");
 
-  a_position_follows :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      run && past_advance |-> known && (expect_addr == past_next))
-  else $error("dfs_stream_tracker: expected %h after a transfer giving %h", expect_addr, past_next);
-
-  a_position_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      run && !past_advance && !past_drop |-> (known == past_known) && (expect_addr == past_expect))
-  else $error("dfs_stream_tracker: position moved without a transfer");
-
   a_drop_forgets :
   assert property (@(posedge clk) disable iff (!rst_n) run && past_drop |-> !known)
   else $error("dfs_stream_tracker: position kept after an unplaced transfer of its direction");
 
-  a_frame_only_at_wrap :
+  a_frames_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      run && (frames != past_frames) |-> past_advance && past_wrap && (frames == past_frames + 1'b1))
-  else $error("dfs_stream_tracker: frame count %0d -> %0d without a wrap", past_frames, frames);
-
-  a_frame_counted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      run && past_advance && past_wrap && (past_frames != CNT_MAX) |-> frames == past_frames + 1'b1)
-  else $error("dfs_stream_tracker: a wrap was not counted");
+      run |-> (frames == past_frames) || (frames == past_frames + CNT_ONE))
+  else $error("dfs_stream_tracker: frame count %0d -> %0d", past_frames, frames);
 
   a_frames_saturate :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -125,18 +192,6 @@ module dfs_stream_tracker_checker #(
   a_one_position_verdict :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({jump_evt, short_evt, lost_evt}))
   else $error("dfs_stream_tracker: several position verdicts on one transfer");
-
-  a_lost_is_abandoned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      claim |-> (lost_evt == !complete) && !(lost_evt && burst_evt))
-  else $error("dfs_stream_tracker: LOST on a complete transfer, or BURST on an abandoned one");
-
-  a_verdict :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (jump_evt == (claim && complete && known && !in_order && !match_at_base))
-      && (short_evt == (claim && complete && known && !in_order && match_at_base))
-      && (burst_evt == (claim && complete && !match_burst_ok)))
-  else $error("dfs_stream_tracker: verdict disagrees with the position and the transfer");
 
   a_anchor_is_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) !known |-> !jump_evt && !short_evt)
@@ -163,19 +218,19 @@ module dfs_stream_tracker_checker #(
   else $error("dfs_stream_tracker: error address changed without an error");
 
   c_anchor :
-  cover property (@(posedge clk) disable iff (!rst_n) claim && complete && !known);
+  cover property (@(posedge clk) disable iff (!rst_n) verdict_moves && !model_known);
   c_jump :
   cover property (@(posedge clk) disable iff (!rst_n) jump_evt);
   c_short :
   cover property (@(posedge clk) disable iff (!rst_n) short_evt);
   c_lost_in_order :
-  cover property (@(posedge clk) disable iff (!rst_n) lost_evt && in_order);
+  cover property (@(posedge clk) disable iff (!rst_n) lost_evt && verdict_moves);
   c_lost_elsewhere :
-  cover property (@(posedge clk) disable iff (!rst_n) lost_evt && !in_order);
+  cover property (@(posedge clk) disable iff (!rst_n) lost_evt && !verdict_moves);
   c_jump_and_burst :
   cover property (@(posedge clk) disable iff (!rst_n) jump_evt && burst_evt);
   c_wrap :
-  cover property (@(posedge clk) disable iff (!rst_n) advance && match_wrap);
+  cover property (@(posedge clk) disable iff (!rst_n) verdict_moves && match_wrap);
   c_drop_known :
   cover property (@(posedge clk) disable iff (!rst_n) drop && known);
   c_frames_saturated :
