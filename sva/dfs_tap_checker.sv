@@ -1,6 +1,6 @@
-// dfs_tap_checker: bound assertions on the tap. The tapped stream holds its
-// offer until taken; a transfer is registered exactly when valid and ready were
-// high; the address map and the flags follow the registered fields.
+// dfs_tap_checker: bound assertions on the tap. The tapped stream keeps its
+// offer unchanged while it waits; a transfer is registered exactly when valid
+// and ready were high; the address map and the flags follow the registered fields.
 module dfs_tap_checker #(
     parameter BA_W   = 4,
     parameter ROW_W  = 16,
@@ -91,11 +91,16 @@ module dfs_tap_checker #(
   wire expect_known = ((past_burst_flag == RES_KNOWN) || (past_burst_flag == RES_CONFIG))
       && (past_burst_len >= BL_MIN) && (past_burst_len <= BL_MAX);
 
-  // The tapped stream's own handshake: an offer not taken stays, unchanged.
+  // The tapped stream's own handshake: an offer not taken stays unchanged
+  // while valid stays high. The producer has a reset of its own that this
+  // block does not see, and its reset withdraws an offer, so a withdrawal is
+  // not judged. This assumes that a producer reset always shows as at least
+  // one cycle with valid low (valid is a flop of the producer, cleared by its
+  // reset), so an offer followed directly by another is never a reset.
   a_offer_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      past_rst_n && past_valid && !past_ready |-> s_txn_valid && (fields == past_fields))
-  else $error("dfs_tap: tapped offer withdrawn or changed before it was taken");
+      past_rst_n && past_valid && !past_ready && s_txn_valid |-> fields == past_fields)
+  else $error("dfs_tap: tapped offer changed before it was taken");
 
   a_transfer_registered :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -130,6 +135,9 @@ module dfs_tap_checker #(
   cover property (@(posedge clk) disable iff (!rst_n) tap_valid);
   c_offer_waits :
   cover property (@(posedge clk) disable iff (!rst_n) s_txn_valid && !s_txn_ready);
+  c_offer_withdrawn :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      past_rst_n && past_valid && !past_ready && !s_txn_valid);
 
   // Meaningful in a four-state simulator or on a netlist; Verilator is
   // two-state and cannot produce an unknown value here.
