@@ -1,6 +1,7 @@
 // Unit bench for dcm_mode_state and dcm_sync_2ff: the two-flop synchronizer,
-// the two-cycle stability filter, the pending pin change and every rule of
-// the mode-state table, against a cycle model written from the specification.
+// the two-cycle stability filter and its reset, the pending pin change and
+// every rule of the mode-state table, against a cycle model written from the
+// specification.
 module tb_dcm_mode_state;
 
   localparam int MAX_ERRORS_SHOWN = 20;
@@ -11,6 +12,9 @@ module tb_dcm_mode_state;
   // Edges from a pin change to the word being accepted: two synchronizer
   // flops, then the word must equal the previous one at an edge.
   localparam int ACCEPT_EDGES = 4;
+  // With steady pins the mode is UNKNOWN in cycles 1 to 4 after the last
+  // reset cycle and CONFIG from cycle 5: four cycles after the reset.
+  localparam int RESET_TO_CONFIG = 4;
 
   // Encodings from the specification, kept apart from the RTL header.
   localparam logic [1:0] RES_UNKNOWN = 2'd0;
@@ -114,10 +118,11 @@ module tb_dcm_mode_state;
   int                 errors = 0;
   int                 cycle = 0;
   bit                 model_known = 1'b0;
-  int                 reset_run = 0;
-  // Model registers: synchronizer, filter, applied word, mode in force.
+  // Model registers: synchronizer, filter and the mask of its stale sample
+  // after a reset, applied word, mode in force.
   word_t              sync_first;
   word_t              sync_second;
+  bit                 sync_stale;
   word_t              filter_prev;
   word_t              accepted;
   word_t              applied;
@@ -139,6 +144,8 @@ module tb_dcm_mode_state;
   int                 cov_illegal_to_unknown = 0;
   int                 cov_reset_valid = 0;
   int                 cov_reset_invalid = 0;
+  int                 cov_stale_masked = 0;
+  int                 cov_table_cases = 0;
   int                 cov_dev_reset_valid = 0;
   int                 cov_dev_reset_invalid = 0;
   int                 cov_dev_reset_pending = 0;
@@ -175,24 +182,33 @@ module tb_dcm_mode_state;
     return '{res: RES_CONFIG, bl: word.bl, rl: word.rl, wl: word.wl};
   endfunction
 
-  // The model at the edge that ends the cycle of 'stim'.
+  // The model at the edge that ends the cycle of 'stim'. A monitor reset sets
+  // the filter and the applied word to the invalid word and the mode UNKNOWN;
+  // in the cycle after it the filter sees the invalid word instead of the
+  // synchronizer's sample from before the reset edge.
   task automatic model_clock(input stim_t stim);
-    word_t filtered = normalise(sync_second);
+    word_t filtered = sync_stale ? '0 : normalise(sync_second);
     bit    request = (accepted != applied);
     word_t applied_next = applied;
     mode_t mode_next = mode;
     word_t accepted_next = (filtered == filter_prev) ? filtered : accepted;
-    if (!stim.rst_n || stim.dev_reset) begin
+    word_t prev_next = filtered;
+    bit    stale_next = 1'b0;
+    if (sync_stale && (normalise(sync_second) != '0)) cov_stale_masked++;
+    if (!stim.rst_n) begin
+      mode_next = '0;
+      applied_next = '0;
+      accepted_next = '0;
+      prev_next = '0;
+      stale_next = 1'b1;
+      if (word_is_valid(stim.pins)) cov_reset_valid++;
+      else cov_reset_invalid++;
+    end else if (stim.dev_reset) begin
       mode_next = mode_from_word(accepted);
       applied_next = accepted;
-      if (!stim.rst_n) begin
-        if (accepted.valid) cov_reset_valid++;
-        else cov_reset_invalid++;
-      end else begin
-        if (accepted.valid) cov_dev_reset_valid++;
-        else cov_dev_reset_invalid++;
-        if (request) cov_dev_reset_pending++;
-      end
+      if (accepted.valid) cov_dev_reset_valid++;
+      else cov_dev_reset_invalid++;
+      if (request) cov_dev_reset_pending++;
     end else if (stim.mr0_legal) begin
       mode_next = '{res: RES_KNOWN, bl: stim.bl, rl: stim.rl, wl: stim.wl};
       applied_next = accepted;
@@ -218,15 +234,15 @@ module tb_dcm_mode_state;
     end
     sync_second  = sync_first;
     sync_first   = stim.pins;
-    filter_prev  = filtered;
+    sync_stale   = stale_next;
+    filter_prev  = prev_next;
     accepted     = accepted_next;
     applied      = applied_next;
     mode         = mode_next;
     pending_flop = (accepted != applied);
-    // The filter and synchronizer are not reset; they hold real values once
-    // a monitor reset of RESET_CYCLES with steady pins has refilled them.
-    reset_run    = stim.rst_n ? 0 : reset_run + 1;
-    if (reset_run >= RESET_CYCLES) model_known = 1'b1;
+    // Every register the outputs depend on is reset, so one reset edge makes
+    // the model exact whatever the power-up values.
+    if (!stim.rst_n) model_known = 1'b1;
   endtask
 
   task automatic check_outputs();
@@ -362,7 +378,7 @@ module tb_dcm_mode_state;
     word_t second = other_legal_word(first);
     word_t third;
     monitor_reset(first);
-    hold(first, 2);
+    hold(first, RESET_TO_CONFIG);
     expect_mode("after reset", RES_CONFIG, first);
     for (int edge_index = 1; edge_index <= ACCEPT_EDGES + 1; edge_index++) begin
       run_cycle(quiet(second));
@@ -402,7 +418,7 @@ module tb_dcm_mode_state;
     word_t first = legal_word();
     word_t second = other_legal_word(first);
     monitor_reset(first);
-    hold(first, 3);
+    hold(first, RESET_TO_CONFIG);
     hold(second, 30, 1'b1);
     `CHECK("pending held while live", cfg_change_pending, 1'b1)
     expect_mode("mode held while live", RES_CONFIG, first);
@@ -418,7 +434,7 @@ module tb_dcm_mode_state;
     word_t second = other_legal_word(first);
     word_t fields = legal_word();
     monitor_reset(first);
-    hold(first, 3);
+    hold(first, RESET_TO_CONFIG);
     hold(second, 10, 1'b1);
     mode_write(second, fields);
     `CHECK("pending after a legal mode write", cfg_change_pending, 1'b0)
@@ -438,7 +454,7 @@ module tb_dcm_mode_state;
     word_t first = legal_word();
     word_t second = other_legal_word(first);
     monitor_reset(first);
-    hold(first, 3);
+    hold(first, RESET_TO_CONFIG);
     illegal_write(first, 1'b0);
     expect_mode("mode after an illegal write", RES_UNKNOWN, first);
     hold(first, 3);
@@ -463,7 +479,7 @@ module tb_dcm_mode_state;
     word_t fields = legal_word();
     invalid.valid = 1'b0;
     monitor_reset(first);
-    hold(first, 3);
+    hold(first, RESET_TO_CONFIG);
     hold(invalid, ACCEPT_EDGES + 2);
     expect_mode("cfg_valid cleared from CONFIG", RES_UNKNOWN, first);
     invalid = reserved_word();
@@ -487,24 +503,15 @@ module tb_dcm_mode_state;
     expect_mode("reserved field from KNOWN", RES_KNOWN, fields);
   endtask
 
-  // Monitor reset and device reset with valid and invalid pins; a device
-  // reset takes the accepted word and drops the request.
+  // Device reset with valid and invalid pins; it takes the accepted word and
+  // drops the request. A monitor reset during a pending request.
   task automatic directed_resets();
     word_t first = legal_word();
     word_t second = other_legal_word(first);
     word_t invalid = reserved_word();
     stim_t stim;
     monitor_reset(first);
-    hold(first, 1);
-    expect_mode("monitor reset, valid pins", RES_CONFIG, first);
-    monitor_reset(invalid);
-    hold(invalid, 1);
-    expect_mode("monitor reset, reserved pins", RES_UNKNOWN, first);
-    invalid.valid = 1'b0;
-    monitor_reset(invalid);
-    hold(invalid, 1);
-    expect_mode("monitor reset, cfg_valid low", RES_UNKNOWN, first);
-    hold(first, ACCEPT_EDGES + 2);
+    hold(first, RESET_TO_CONFIG);
     mode_write(first, second);
     stim = quiet(first);
     stim.dev_reset = 1'b1;
@@ -518,6 +525,7 @@ module tb_dcm_mode_state;
     run_cycle(stim);
     `CHECK("pending after a device reset", cfg_change_pending, 1'b0)
     expect_mode("device reset takes the accepted word", RES_CONFIG, second);
+    invalid.valid = 1'b0;
     hold(invalid, ACCEPT_EDGES, 1'b1);
     stim = quiet(invalid);
     stim.dev_reset = 1'b1;
@@ -526,9 +534,140 @@ module tb_dcm_mode_state;
     hold(invalid, 3);
     // Monitor reset in the middle of a pending request.
     hold(first, ACCEPT_EDGES, 1'b1);
+    `CHECK("pending before a one-cycle monitor reset", cfg_change_pending, 1'b1)
     monitor_reset(first, 1);
     `CHECK("pending after a one-cycle monitor reset", cfg_change_pending, 1'b0)
-    expect_mode("one-cycle monitor reset", RES_CONFIG, first);
+    expect_mode("one-cycle monitor reset", RES_UNKNOWN, first);
+    hold(first, RESET_TO_CONFIG);
+    expect_mode("CONFIG four cycles after a one-cycle reset", RES_CONFIG, first);
+  endtask
+
+  function automatic word_t pins_at(input word_t after[$], input int index);
+    return (index < after.size()) ? after[index] : after[after.size()-1];
+  endfunction
+
+  // The specification's table "After a monitor reset". The pins hold prior,
+  // then the reset lasts reset_len cycles; after[c] is on the pins in cycle
+  // c, cycle 0 being the last reset cycle, and the last word of after holds.
+  // k is the first cycle whose normalised pins equal those of the cycle
+  // before, W that word.
+  task automatic reset_table_case(input string what, input word_t prior, input int reset_len,
+                                  input word_t after[$]);
+    stim_t stim;
+    int    k;
+    word_t w;
+    hold(prior, 3);
+    stim = quiet(prior);
+    stim.rst_n = 1'b0;
+    // Pins that change during the reset are never seen.
+    for (int index = 1; index < reset_len; index++) begin
+      stim.pins = ($urandom_range(1, 0) == 0) ? legal_word() : reserved_word();
+      run_cycle(stim);
+    end
+    stim.pins = after[0];
+    run_cycle(stim);
+    k = 1;
+    while (normalise(pins_at(after, k)) != normalise(pins_at(after, k - 1))) k++;
+    w = normalise(pins_at(after, k));
+    cov_table_cases++;
+    for (int c = 1; c <= k + 4; c++) begin
+      if (c <= k + 3) begin
+        expect_mode($sformatf("%s: cycle %0d of k = %0d", what, c, k), RES_UNKNOWN, w);
+        `CHECK($sformatf("%s: pending in cycle %0d of k = %0d", what, c, k), cfg_change_pending,
+               (c == k + 3) ? w.valid : 1'b0)
+      end else begin
+        expect_mode($sformatf("%s: cycle k+4, k = %0d", what, k),
+                    w.valid ? RES_CONFIG : RES_UNKNOWN, w);
+        `CHECK($sformatf("%s: pending in cycle k+4", what), cfg_change_pending, 1'b0)
+      end
+      run_cycle(quiet(pins_at(after, c)));
+    end
+  endtask
+
+  // The same table after the power-up reset, whose cycle 0 was driven at
+  // time 0.
+  task automatic reset_table_case_after_power_up(input word_t after[$]);
+    int    k;
+    word_t w;
+    k = 1;
+    while (normalise(pins_at(after, k)) != normalise(pins_at(after, k - 1))) k++;
+    w = normalise(pins_at(after, k));
+    cov_table_cases++;
+    for (int c = 1; c <= k + 4; c++) begin
+      expect_mode($sformatf("power-up: cycle %0d of k = %0d", c, k),
+                  (c <= k + 3 || !w.valid) ? RES_UNKNOWN : RES_CONFIG, w);
+      `CHECK($sformatf("power-up: pending in cycle %0d", c), cfg_change_pending,
+             (c == k + 3) ? w.valid : 1'b0)
+      run_cycle(quiet(pins_at(after, c)));
+    end
+  endtask
+
+  task automatic directed_reset_table();
+    word_t first = legal_word();
+    word_t second = other_legal_word(first);
+    word_t third = other_legal_word(second);
+    word_t invalid = legal_word();
+    word_t after[$];
+    invalid.valid = 1'b0;
+    // Steady pins, the same word before the reset: the stale sample would be
+    // accepted a cycle early if it were not masked.
+    after = '{first};
+    reset_table_case("steady pins, the same word before", first, 1, after);
+    after = '{second};
+    reset_table_case("steady pins, another word before", first, 1, after);
+    after = '{second};
+    reset_table_case("steady pins, a longer reset", first, RESET_CYCLES, after);
+    // Pins changing right after the reset: k follows the first repeat.
+    after = '{first, second, third, first, first};
+    reset_table_case("a new word in each of cycles 0 to 3", second, 1, after);
+    after = '{first, second};
+    reset_table_case("a change in cycle 1", first, 3, after);
+    after = '{reserved_word(), first};
+    reset_table_case("a reserved word in cycle 0", first, 1, after);
+    // The pins settle on an invalid word: nothing pending, the mode UNKNOWN.
+    after = '{first, invalid};
+    reset_table_case("cfg_valid low after the reset", first, 1, after);
+    after = '{reserved_word()};
+    reset_table_case("a reserved word throughout", first, 2, after);
+    // Two invalid words differ on the pins but not once normalised.
+    after = '{invalid, reserved_word(), invalid};
+    reset_table_case("invalid words of two kinds", first, 1, after);
+  endtask
+
+  // A legal mode write up to cycle k+2 leaves applied at the invalid word, so
+  // W then comes in as a request; one from cycle k+3 discards it.
+  task automatic directed_reset_and_mode_write();
+    word_t first = legal_word();
+    word_t fields = legal_word();
+    stim_t stim;
+    hold(first, 3);
+    monitor_reset(first, 1);
+    hold(first, 1);
+    mode_write(first, fields);
+    expect_mode("mode write in cycle 2 after reset", RES_KNOWN, fields);
+    `CHECK("nothing pending after the early mode write", cfg_change_pending, 1'b0)
+    run_cycle(quiet(first));
+    `CHECK("W pending in cycle 4", cfg_change_pending, 1'b1)
+    expect_mode("KNOWN in cycle 4", RES_KNOWN, fields);
+    run_cycle(quiet(first));
+    expect_mode("W applied over the early mode write", RES_CONFIG, first);
+    fields = legal_word();
+    monitor_reset(first, 1);
+    hold(first, 3);
+    `CHECK("W pending in cycle 4 before the late mode write", cfg_change_pending, 1'b1)
+    mode_write(first, fields);
+    `CHECK("the mode write in cycle 4 discards W", cfg_change_pending, 1'b0)
+    hold(first, 6);
+    expect_mode("the late mode write stays", RES_KNOWN, fields);
+    // A device reset before cycle k+3 takes the invalid word; W follows.
+    monitor_reset(first, 1);
+    hold(first, 1);
+    stim = quiet(first);
+    stim.dev_reset = 1'b1;
+    run_cycle(stim);
+    expect_mode("device reset in cycle 2 after reset", RES_UNKNOWN, first);
+    hold(first, 2);
+    expect_mode("W applied after the device reset", RES_CONFIG, first);
   endtask
 
   // Pin words that change rarely, held for random lengths, sometimes skewed
@@ -602,6 +741,8 @@ module tb_dcm_mode_state;
     if (cov_illegal_to_unknown == 0) missing++;
     if (cov_reset_valid == 0) missing++;
     if (cov_reset_invalid == 0) missing++;
+    if (cov_stale_masked == 0) missing++;
+    if (cov_table_cases == 0) missing++;
     if (cov_dev_reset_valid == 0) missing++;
     if (cov_dev_reset_invalid == 0) missing++;
     if (cov_dev_reset_pending == 0) missing++;
@@ -610,16 +751,25 @@ module tb_dcm_mode_state;
 
   initial begin
     word_t start_word;
+    stim_t power_up;
+    word_t power_up_after[$];
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     process::self().srandom(seed);
     start_word = legal_word();
-    apply(quiet(start_word));
-    rst_n = 1'b0;
+    // Power-up: the monitor reset is sampled at the first edge only, with
+    // every unreset flop at its power-up value, and the pins change at once.
+    power_up = quiet(start_word);
+    power_up.rst_n = 1'b0;
+    apply(power_up);
     sync_in_wide = '0;
-    sync_in_one = 1'b0;
+    sync_in_one  = 1'b0;
     @(posedge clk);
+    model_clock(power_up);
     #1;
-    monitor_reset(start_word);
+    power_up_after = '{start_word, other_legal_word(start_word), start_word};
+    reset_table_case_after_power_up(power_up_after);
+    directed_reset_table();
+    directed_reset_and_mode_write();
     directed_filter_timing();
     directed_pending_hold();
     directed_write_discards();
