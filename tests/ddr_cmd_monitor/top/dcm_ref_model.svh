@@ -256,8 +256,8 @@ class dcm_ref_model;
 
   // Edges stepped so far; cycle c is the S1 cycle that ends at edge c.
   longint cycle;
-  // The model predicts only after a monitor reset taken with a known
-  // configuration path; the unreset flops start with unknown values.
+  // The model predicts from the first monitor reset on: it resets every
+  // control state, the configuration filter included.
   bit synced;
   string sync_note;
 
@@ -265,8 +265,9 @@ class dcm_ref_model;
   rm_s0_t s0;
   bit s0_seen;
 
-  // Configuration path: two synchronizer stages, the filter and the applied
-  // word, each with a flag telling whether the model knows its value.
+  // Configuration path: two unreset synchronizer stages, each with a flag
+  // telling whether its sample was a defined pin word; the filter and the
+  // applied word; the mask of the stale synchronizer sample after a reset.
   bit [RM_CFG_W-1:0] cfg_sync1;
   bit [RM_CFG_W-1:0] cfg_sync2;
   bit [RM_CFG_W-1:0] cfg_prev;
@@ -274,8 +275,7 @@ class dcm_ref_model;
   bit [RM_CFG_W-1:0] cfg_applied;
   bit cfg_sync1_known;
   bit cfg_sync2_known;
-  bit cfg_prev_known;
-  bit cfg_accepted_known;
+  bit cfg_stale;
   bit cfg_pending;
 
   // Mode in force.
@@ -286,6 +286,11 @@ class dcm_ref_model;
 
   // Bank table (event route), keyed by bank.
   rm_bank_entry_t bank_table[int];
+  // A fault was forced into the bank table and no event has rebuilt every
+  // bank since: a divergence of the two routes is then expected.
+  bit bank_fault;
+  // Banks whose row the next comparison reads inverted.
+  bit [TB_BANKS-1:0] compare_row_fault;
 
   // Pending work: every slot not FREE, in issue order.
   dcm_model_txn pend_q[$];
@@ -326,8 +331,10 @@ class dcm_ref_model;
     s0_seen = 0;
     cfg_sync1_known = 0;
     cfg_sync2_known = 0;
-    cfg_prev_known = 0;
-    cfg_accepted_known = 0;
+    cfg_stale = 1;
+    cfg_prev = '0;
+    cfg_accepted = '0;
+    cfg_applied = '0;
     next_seq = 0;
     rpt_txn = null;
     last_loaded = null;
@@ -368,6 +375,8 @@ class dcm_ref_model;
   endfunction
 
   function void clear_state();
+    bank_fault = 0;
+    compare_row_fault = '0;
     for (int bank = 0; bank < BANKS; bank++) begin
       bank_table[bank].state = RM_BANK_UNKNOWN;
       bank_table[bank].row   = '0;
@@ -472,7 +481,8 @@ class dcm_ref_model;
       else s1_cycle(pins.clear_sticky, pins.m_txn_ready);
     end
 
-    advance_cfg_path({pins.cfg_valid, pins.cfg_burst_len, pins.cfg_read_lat, pins.cfg_write_lat});
+    advance_cfg_path({pins.cfg_valid, pins.cfg_burst_len, pins.cfg_read_lat, pins.cfg_write_lat},
+                     pins.rst_n === 1'b0);
     // The pending flag is a flop equal to (accepted != applied).
     cfg_pending = cfg_accepted != cfg_applied;
     s0 = '{
@@ -495,36 +505,37 @@ class dcm_ref_model;
     sync_note = why;
   endfunction
 
-  // Synchronizer and stability filter; none of these flops is reset.
-  function void advance_cfg_path(logic [RM_CFG_W-1:0] pin_word);
+  // Synchronizer (not reset) and stability filter (reset to the invalid
+  // word). In the first cycle after a reset the filter sees the invalid word
+  // instead of the synchronizer's stale sample.
+  function void advance_cfg_path(logic [RM_CFG_W-1:0] pin_word, bit reset_edge);
     bit [RM_CFG_W-1:0] word;
-    bit                word_known;
-    word       = normalise(cfg_sync2);
-    word_known = cfg_sync2_known;
-    if (word_known && cfg_prev_known) begin
-      if (word == cfg_prev) begin
-        cfg_accepted = word;
-        cfg_accepted_known = 1;
-      end
+    if (reset_edge) begin
+      cfg_stale    = 1;
+      cfg_prev     = '0;
+      cfg_accepted = '0;
     end else begin
-      cfg_accepted_known = 0;
+      if (!cfg_stale && !cfg_sync2_known)
+        lose_sync("an unknown configuration pin value reached the stability filter");
+      word = cfg_stale ? '0 : normalise(cfg_sync2);
+      if (word == cfg_prev) cfg_accepted = word;
+      cfg_prev  = word;
+      cfg_stale = 0;
     end
-    cfg_prev = word;
-    cfg_prev_known = word_known;
     cfg_sync2 = cfg_sync1;
     cfg_sync2_known = cfg_sync1_known;
     cfg_sync1 = pin_word;
     cfg_sync1_known = !$isunknown(pin_word);
   endfunction
 
+  // Every control state to its reset value: the mode UNKNOWN, the applied
+  // word invalid; the filter is reset at the same edge (advance_cfg_path).
   function void monitor_reset();
     last_reset_edge = 1;
     clear_state();
-    // The mode and applied come from the registered accepted word.
-    take_accepted_word();
-    cfg_applied = cfg_accepted;
-    synced = cfg_accepted_known;
-    sync_note = synced ? "" : "configuration filter not yet known at monitor reset";
+    cfg_applied = '0;
+    synced = 1;
+    sync_note = "";
   endfunction
 
   // The transaction route against the event route, on registered state.
@@ -538,7 +549,8 @@ class dcm_ref_model;
       txn = pend_q[i];
       if (txn.life != RM_LIFE_LIVE) continue;
       entry = bank_table[txn.bank];
-      bad   = entry.state == RM_BANK_CLOSED;
+      if (compare_row_fault[txn.bank]) entry.row = ~entry.row;
+      bad = entry.state == RM_BANK_CLOSED;
       if (txn.row_flag == RM_RES_KNOWN)
         bad |= entry.state == RM_BANK_UNKNOWN ||
             (entry.state == RM_BANK_OPEN && entry.row != txn.row);
@@ -547,8 +559,19 @@ class dcm_ref_model;
         if (txn.bank < first_bank) first_bank = txn.bank;
       end
     end
-    if (diverged)
+    compare_row_fault = '0;
+    if (diverged && !bank_fault)
       model_error($sformatf("the model's own bank routes disagree on bank %0d", first_bank));
+  endfunction
+
+  // The faults the bench forces into the design, taken before the S1 cycle in
+  // which the design first sees them: banks CLOSED in the bank table from now
+  // on, rows inverted in that cycle's comparison only.
+  function void inject_bank_fault(bit [BANKS-1:0] closed_banks, bit [BANKS-1:0] row_banks);
+    for (int bank = 0; bank < BANKS; bank++)
+    if (closed_banks[bank]) bank_table[bank].state = RM_BANK_CLOSED;
+    compare_row_fault = row_banks;
+    bank_fault = 1;
   endfunction
 
   function void s1_cycle(bit clear_sticky, bit m_txn_ready);
@@ -600,6 +623,7 @@ class dcm_ref_model;
       // Step 1: observed device reset; steps 2 to 4 do nothing.
       abandon_all_live(RM_REASON_DEVICE_RESET);
       foreach (bank_table[bank]) bank_table[bank].state = RM_BANK_CLOSED;
+      bank_fault = 0;
       take_accepted_word();
       cfg_applied = cfg_accepted;
       unjudged = s0.wrdata_en || s0.rddata_valid;
@@ -732,6 +756,7 @@ class dcm_ref_model;
       RM_CMD_PRECHARGE_ALL: begin
         abandon_all_live(RM_REASON_PRECHARGE_ALL);
         foreach (bank_table[b]) bank_table[b].state = RM_BANK_CLOSED;
+        bank_fault = 0;
       end
       RM_CMD_REFRESH: begin
         if (open_mask != '0) begin

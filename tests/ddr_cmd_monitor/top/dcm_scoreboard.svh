@@ -2,6 +2,16 @@
 // rising edge, steps the reference model, compares every output with the
 // model's prediction, matches reports one by one and measures the targets.
 
+// Fault injection. A test names the banks to force CLOSED in the bank table
+// and the banks whose row the second route reads inverted for one cycle, then
+// raises fault_req; tb_ddr_cmd_monitor forces them from the middle of the next
+// cycle and counts the injection in fault_done, which tells the environment to
+// give the model the same fault before that cycle's edge.
+bit [TB_BANKS-1:0] fault_closed_banks = '0;
+bit [TB_BANKS-1:0] fault_row_banks = '0;
+event fault_req;
+int unsigned fault_done = 0;
+
 // The bench contract names this class; the file is named for its role.
 /* verilator lint_off DECLFILENAME */
 class dcm_checker_env;
@@ -24,6 +34,7 @@ class dcm_checker_env;
   longint          compare_off_cycle;
   longint          resync_request_cycle;
   int unsigned     model_errors_seen;
+  int unsigned     faults_seen;
 
   // Prediction for the next sampled cycle, and what the last edge compared.
   dcm_out_sample_t pred;
@@ -72,6 +83,7 @@ class dcm_checker_env;
     compare_off_cycle = -1;
     resync_request_cycle = -1;
     model_errors_seen = 0;
+    faults_seen = 0;
     pred_ok = 0;
     last_compared = 0;
     last_compared_cycle = -1;
@@ -181,6 +193,12 @@ class dcm_checker_env;
       prev_ready = pins.m_txn_ready === 1'b1;
       if (pins.m_txn_ready !== 1'b1) last_ready_low_cycle = cycle;
 
+      // A fault forced into the design in this cycle corrupts the model too,
+      // so every output stays compared through it.
+      if (fault_done != faults_seen) begin
+        faults_seen = fault_done;
+        model.inject_bank_fault(fault_closed_banks, fault_row_banks);
+      end
       model.step(pins);
       after_step(pins.rst_n);
     end

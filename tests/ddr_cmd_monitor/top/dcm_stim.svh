@@ -225,12 +225,14 @@ class dcm_stim_view;
   bit [2:0] mode_bl;
   bit [3:0] mode_rl;
   bit [3:0] mode_wl;
-  // Configuration path: two synchronizer flops, the filter, the applied word.
+  // Configuration path: two synchronizer flops, the filter, the applied word,
+  // and the mask of the synchronizer's stale sample after a reset.
   stim_cfg_t cfg_sync1;
   stim_cfg_t cfg_sync2;
   stim_cfg_t cfg_prev;
   stim_cfg_t cfg_accepted;
   stim_cfg_t cfg_applied;
+  bit cfg_stale;
   dcm_stim_txn slots[$];  // occupied slots, oldest first
   bit rpt_valid;
   bit [TB_TS_W-1:0] ts;
@@ -245,11 +247,13 @@ class dcm_stim_view;
   bit mode_changed_now;
 
   function new(stim_cfg_t cfg_pins);
+    // The bench holds the monitor in reset from time 0, which resets all but
+    // the synchronizer; that one holds the pins from the first edges on.
     cfg_sync1 = cfg_pins;
     cfg_sync2 = cfg_pins;
-    cfg_prev = stim_cfg_norm(cfg_pins);
-    cfg_accepted = stim_cfg_norm(cfg_pins);
-    cfg_applied = cfg_accepted;
+    cfg_prev = '0;
+    cfg_accepted = '0;
+    cfg_stale = 1;
     foreach (row_count[i]) row_count[i] = 0;
     seq = 0;
     clear_state();
@@ -283,16 +287,28 @@ class dcm_stim_view;
     foreach (slots[i]) slots[i].lost = 1;
     slots.delete();
     rpt_valid = 0;
-    take_accepted();
+    // The mode UNKNOWN and the applied word invalid; the pins come in through
+    // the filter afterwards.
+    set_mode_unknown();
+    cfg_applied = '0;
   endfunction
 
   // The configuration path's registers at one edge, from the pins of the
-  // cycle that ends there.
-  function void clock_cfg(stim_cfg_t pins_word);
+  // cycle that ends there. A monitor reset at that edge resets the filter to
+  // the invalid word, and the filter sees the invalid word in the cycle after
+  // it instead of the synchronizer's stale sample.
+  function void clock_cfg(stim_cfg_t pins_word, bit rst_n_at_edge);
     stim_cfg_t word;
-    word = stim_cfg_norm(cfg_sync2);
-    if (word == cfg_prev) cfg_accepted = word;
-    cfg_prev  = word;
+    if (!rst_n_at_edge) begin
+      cfg_prev = '0;
+      cfg_accepted = '0;
+      cfg_stale = 1;
+    end else begin
+      word = cfg_stale ? '0 : stim_cfg_norm(cfg_sync2);
+      if (word == cfg_prev) cfg_accepted = word;
+      cfg_prev  = word;
+      cfg_stale = 0;
+    end
     cfg_sync2 = cfg_sync1;
     cfg_sync1 = pins_word;
   endfunction
@@ -604,18 +620,26 @@ endclass
 // Puts one pin word on the bus per cycle, through the interface's clocking
 // block (#1 after the edge), and counts the pin cycles.
 class dcm_pin_driver;
-  dcm_vif_t vif;
-  longint   cycle;  // the pin cycle last driven: the one after edge number `cycle`
+  dcm_vif_t   vif;
+  longint     cycle;  // the pin cycle last driven: the one after edge number `cycle`
+  stim_pins_t cycle1;  // the word of pin cycle 1
 
   function new(dcm_vif_t vif_h);
     vif   = vif_h;
     cycle = 0;
   endfunction
 
-  // Defined pins from time 0, so the first edge samples the idle word; the
-  // same word goes into the clocking block, which applies it at the first
-  // edge, so that later drives are measured against what the pins hold.
-  function void init(stim_pins_t pins);
+  // Defined pins from time 0, so the first edge samples the idle word of pin
+  // cycle 0; the word of pin cycle 1 goes into the clocking block, which
+  // applies it at the first edge, so that later drives are measured against
+  // what the pins hold.
+  function void init(stim_pins_t pins, stim_pins_t cycle1_pins);
+    assign_now(pins);
+    cycle1 = cycle1_pins;
+    put(cycle1_pins);
+  endfunction
+
+  function void assign_now(stim_pins_t pins);
     vif.rst_n = pins.rst_n;
     vif.s_ddr_reset_n = pins.reset_n;
     vif.s_ddr_cs_n = pins.cs_n;
@@ -629,7 +653,6 @@ class dcm_pin_driver;
     {vif.cfg_valid, vif.cfg_burst_len, vif.cfg_read_lat, vif.cfg_write_lat} = pins.cfg;
     vif.clear_sticky = pins.clear;
     vif.m_txn_ready = pins.ready;
-    put(pins);
   endfunction
 
   function void put(stim_pins_t pins);
@@ -651,10 +674,14 @@ class dcm_pin_driver;
     vif.drv_cb.m_txn_ready <= pins.ready;
   endfunction
 
-  // Pin cycle 1 carries the idle word of init().
+  // Pin cycle 1 carries the second word of init(). It is also assigned
+  // directly, as the clocking block does: Verilator 5.052 drops a clocking
+  // drive equal to the clocking variable's power-up value, so a word that
+  // differs from the one assigned at time 0 may not reach the pins.
   task prime();
     @(vif.drv_cb);
     cycle++;
+    #1 assign_now(cycle1);
   endtask
 
   task drive(stim_pins_t pins);
@@ -716,7 +743,10 @@ class dcm_ctrl_stim;
   int unsigned n_mon_resets;
   int unsigned n_cfg_changes;
 
-  function new(dcm_vif_t vif_h, stim_cfg_t cfg_pins);
+  // With one_edge_reset the monitor reset is sampled at the first edge only:
+  // pin cycle 1 already carries rst_n high, so the monitor leaves reset with
+  // every unreset flop at its power-up value.
+  function new(dcm_vif_t vif_h, stim_cfg_t cfg_pins, bit one_edge_reset = 0);
     drv = new(vif_h);
     knobs = new();
     cur = '0;
@@ -729,7 +759,8 @@ class dcm_ctrl_stim;
     cur.cfg = cfg_pins;
     cur.ready = 1;
     last = cur;
-    drv.init(cur);
+    if (one_edge_reset) cur.rst_n = 1;
+    drv.init(last, cur);
     view = new(cfg_pins);
     foreach (ctrl_open[b]) begin
       ctrl_open[b] = 0;
@@ -766,8 +797,13 @@ class dcm_ctrl_stim;
     k = 0;
   endfunction
 
+  // Pin cycle 0, the word of init(), is sampled at the first edge; the view
+  // takes that edge and the S1 cycle after it before pin cycle 1 goes out.
   task prime();
+    view.clock_cfg(last.cfg, last.rst_n);
+    view.eval_s1(1, last, cur.rst_n, cur.ready);
     drv.prime();
+    last = cur;
   endtask
 
   // ------------------------------------------------------------ randomness
@@ -799,7 +835,7 @@ class dcm_ctrl_stim;
   // cycle k will meet.
   function void begin_cycle();
     k = drv.cycle + 1;
-    view.clock_cfg(last.cfg);
+    view.clock_cfg(last.cfg, last.rst_n);
     view.eval_s1(k, last, cur.rst_n, cur.ready);
     // Software that reprograms the controller also sets the configuration
     // pins; the controller takes the new timing when the monitor does.
@@ -1063,11 +1099,10 @@ class dcm_ctrl_stim;
     idle(3);
   endtask
 
-  // Monitor reset held for `cycles` (at least the specification's 8), the
-  // bus idle meanwhile.
+  // Monitor reset held for `cycles` (at least one), the bus idle meanwhile.
   task monitor_reset(int cycles = 10);
     cur.rst_n = 0;
-    idle(cycles < 8 ? 8 : cycles);
+    idle(cycles < 1 ? 1 : cycles);
     cur.rst_n = 1;
   endtask
 
@@ -1138,14 +1173,14 @@ class dcm_ctrl_stim;
   endtask
 
   function void random_controls();
-    // Monitor reset in operation: at least 8 cycles, configuration steady.
+    // Monitor reset in operation, the long form: 8 to 15 cycles, the
+    // configuration pins steady from 8 cycles before it to its end.
     if (mon_reset_left > 0) begin
       mon_reset_left--;
       if (mon_reset_left == 0) cur.rst_n = 1;
     end else if (chance(knobs.p_mon_reset) && glitch_left == 0) begin
       set_rst_n(0);
-      // Eight cycles with the configuration pins steady, counted from the
-      // last change.
+      // Counted from the last change of the configuration pins.
       mon_reset_left = 8 + int'(rnd(8));
       if (k - last_cfg_change < 8) mon_reset_left += int'(8 - (k - last_cfg_change));
     end

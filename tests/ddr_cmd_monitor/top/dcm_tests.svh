@@ -8,10 +8,8 @@
 /* verilator lint_off DECLFILENAME */
 /* verilator lint_off UNUSEDSIGNAL */
 
-// Fault injection: the test names a bank and raises the event; tb_ddr_cmd_monitor forces
-// that bank CLOSED in the bank table for one cycle.
-int tst_fault_bank = 0;
-event tst_fault_req;
+// One bit per bank.
+typedef bit [TB_BANKS-1:0] tst_bank_mask_t;
 
 // A report as it appeared on m_txn_*, with the first cycle it was shown.
 typedef struct {
@@ -186,6 +184,7 @@ class dcm_test;
   dcm_coverage    cov;
   dcm_test_watch  watch;
   stim_cfg_t      start_cfg;
+  bit             one_edge_power_up;
   bit             needs_latency;
   bit             compare_reports;
   int unsigned    watchdog_cycles;
@@ -197,6 +196,7 @@ class dcm_test;
     vif = test_vif;
     seed = test_seed;
     start_cfg = stim_cfg(1, 3'd1, 4'd4, 4'd3);
+    one_edge_power_up = 0;
     needs_latency = 1;
     compare_reports = 1;
     watchdog_cycles = 200000;
@@ -293,6 +293,17 @@ class dcm_test;
     gen.idle(cycles);
   endtask
 
+  // Forces the banks of closed_mask CLOSED in the design's bank table from
+  // the middle of the next cycle on, and inverts the rows of row_mask where
+  // the second route reads them, in that cycle only; the model takes the same
+  // faults. The command acted on in that cycle must leave the table alone:
+  // call it after at least two idle cycles.
+  function void inject_fault(tst_bank_mask_t closed_mask, tst_bank_mask_t row_mask);
+    fault_closed_banks = closed_mask;
+    fault_row_banks = row_mask;
+    ->fault_req;
+  endfunction
+
   function int other_bank(int bank);
     return (bank + 1 + int'(dcm_ctrl_stim::rnd(TB_BANKS - 1))) % TB_BANKS;
   endfunction
@@ -315,7 +326,7 @@ class dcm_test;
   task run();
     void'($urandom(seed == 0 ? 32'd1 : seed));
     configure();
-    gen   = new(vif, start_cfg);
+    gen   = new(vif, start_cfg, one_edge_power_up);
     env   = new(vif);
     cov   = new(vif, gen);
     watch = new(vif, gen);
@@ -1431,6 +1442,160 @@ class tst_random_mixed extends dcm_test;
   endtask
 endclass
 
+// One-cycle monitor resets with the configuration pins changing during and
+// right after them, the first at the very first edge with every unreset flop
+// at its power-up value. After each, the mode is UNKNOWN until the filter
+// accepts a word and then takes it by the normal rule, cycle by cycle as the
+// specification's table "After a monitor reset" gives it; the model checks
+// every output throughout.
+class tst_reset_cfg_change extends dcm_test;
+  localparam int ROUNDS = 16;
+  stim_cfg_t   cfg_log[longint];  // normalised pins, by pin cycle
+  int unsigned n_tables;
+  int unsigned n_late_k;
+  int unsigned n_invalid_w;
+  int unsigned n_cycle0_change;
+  int unsigned n_long_reset;
+
+  function new(string test_name, dcm_vif_t test_vif, int unsigned test_seed);
+    super.new(test_name, test_vif, test_seed);
+    one_edge_power_up = 1;
+    watchdog_cycles = 400000;
+    n_tables = 0;
+    n_late_k = 0;
+    n_invalid_w = 0;
+    n_cycle0_change = 0;
+    n_long_reset = 0;
+  endfunction
+
+  function void configure();
+    start_cfg = gen_word();
+  endfunction
+
+  // A configuration word: mostly valid, sometimes cfg_valid low or with a
+  // reserved field.
+  static function stim_cfg_t gen_word();
+    int unsigned pick = dcm_ctrl_stim::rnd(100);
+    stim_cfg_t   word;
+    word = stim_cfg(
+        1,
+        3'(1 + dcm_ctrl_stim::rnd(
+            4
+        )),
+        4'(2 + dcm_ctrl_stim::rnd(
+            14
+        )),
+        4'(1 + dcm_ctrl_stim::rnd(
+            15))
+    );
+    if (pick < 10) word[11] = 0;
+    else if (pick < 20) word[10:8] = 3'(5 + dcm_ctrl_stim::rnd(3));
+    else if (pick < 25) word[7:4] = 4'(dcm_ctrl_stim::rnd(2));
+    return word;
+  endfunction
+
+  // One pin cycle of random traffic with the given rst_n and pins.
+  task step(bit rst_n, stim_cfg_t word);
+    if (gen.cur.rst_n != rst_n) gen.set_rst_n(rst_n);
+    if (gen.cur.cfg != word) gen.set_cfg(word);
+    gen.step_random();
+    cfg_log[gen.k] = stim_cfg_norm(gen.last.cfg);
+  endtask
+
+  // The specification's table after a monitor reset whose last cycle is pin
+  // cycle p0, on the pins as the watcher saw them.
+  function void check_table(longint p0);
+    longint    k;
+    stim_cfg_t w;
+    k = 1;
+    while (cfg_log[p0+k] != cfg_log[p0+k-1]) k++;
+    w = cfg_log[p0+k];
+    n_tables++;
+    if (k > 1) n_late_k++;
+    if (!w[11]) n_invalid_w++;
+    $display("[%0d] reset ending in pin cycle %0d: k = %0d, word 0x%03h", gen.k, p0, k, w);
+    for (longint c = 1; c <= k + 3; c++) begin
+      tst_snap_t snap = watch.at(p0 + c);
+      expect_eq($sformatf("mode UNKNOWN in cycle %0d after reset", c), 64'(snap.mode_res),
+                64'(STIM_RES_UNKNOWN));
+      expect_eq($sformatf("mode fields 0 in cycle %0d after reset", c), 64'({
+                snap.mode_bl, snap.mode_rl, snap.mode_wl}), 64'(0));
+      expect_eq($sformatf("cfg_change_pending in cycle %0d after reset", c), 64'(snap.pending),
+                64'(c == k + 3 ? w[11] : 1'b0));
+    end
+    begin
+      tst_snap_t snap = watch.at(p0 + k + 4);
+      expect_eq("mode in cycle k+4 after reset", 64'(snap.mode_res),
+                64'(w[11] ? STIM_RES_CONFIG : STIM_RES_UNKNOWN));
+      expect_eq("mode fields in cycle k+4 after reset", 64'({
+                snap.mode_bl, snap.mode_rl, snap.mode_wl}), 64'(w[11] ? w[10:0] : 11'd0));
+      expect_eq("nothing pending in cycle k+4 after reset", 64'(snap.pending), 64'(0));
+    end
+  endfunction
+
+  task body();
+    longint    p0;
+    stim_cfg_t word;
+    gen.knobs.cmd_rate = 700;
+    // The table holds with no mode write and no device reset after the reset.
+    gen.knobs.w_mrs = 0;
+    gen.knobs.w_mrs_unknown = 0;
+    gen.knobs.p_mode_change = 0;
+    gen.blind_ok = 1;
+    gen.knobs.p_blind_col = 300;
+    cfg_log[0] = stim_cfg_norm(start_cfg);
+    cfg_log[1] = stim_cfg_norm(start_cfg);
+    // Power-up: the reset was sampled at the first edge only; the pins change
+    // a few times from pin cycle 2 on, then hold.
+    p0 = 0;
+    word = start_cfg;
+    repeat (int'(dcm_ctrl_stim::rnd(
+        5
+    ))) begin
+      if (dcm_ctrl_stim::chance(700)) word = gen_word();
+      step(1, word);
+    end
+    repeat (10) step(1, word);
+    check_table(p0);
+    for (int round = 0; round < ROUNDS; round++) begin
+      int reset_len;
+      int changes;
+      // Traffic under the mode in force.
+      repeat (60 + int'(dcm_ctrl_stim::rnd(120))) step(1, word);
+      // The reset: one cycle mostly; the pins may change in any of its
+      // cycles, in the cycle before it and in each cycle after it.
+      reset_len = dcm_ctrl_stim::chance(750) ? 1 : 2 + int'(dcm_ctrl_stim::rnd(3));
+      if (reset_len > 1) n_long_reset++;
+      if (dcm_ctrl_stim::chance(300)) word = gen_word();
+      step(1, word);
+      for (int i = 0; i < reset_len; i++) begin
+        if (dcm_ctrl_stim::chance(500)) begin
+          word = gen_word();
+          if (i == reset_len - 1) n_cycle0_change++;
+        end
+        step(0, word);
+      end
+      p0 = gen.k;
+      changes = int'(dcm_ctrl_stim::rnd(5));
+      for (int i = 0; i < changes; i++) begin
+        if (dcm_ctrl_stim::chance(700)) word = gen_word();
+        step(1, word);
+      end
+      repeat (10) step(1, word);
+      check_table(p0);
+    end
+    // The last word valid, so the end of the test sees framed traffic.
+    word = stim_cfg(1, 3'd2, 4'd6, 4'd5);
+    repeat (200) step(1, word);
+    gen.drain(4);
+    $display(
+        "tables checked %0d: %0d with k > 1, %0d with the invalid word, %0d with a change in the last reset cycle, %0d resets longer than one cycle",
+        n_tables, n_late_k, n_invalid_w, n_cycle0_change, n_long_reset);
+    expect_true("a reset with the pins changing after it", n_late_k > 0);
+    expect_true("a reset with the pins in the last reset cycle changed", n_cycle0_change > 0);
+  endtask
+endclass
+
 // Fault injected into the bank table: the second route must catch it.
 class tst_consistency_fault extends dcm_test;
   function new(string test_name, dcm_vif_t test_vif, int unsigned test_seed);
@@ -1452,8 +1617,7 @@ class tst_consistency_fault extends dcm_test;
     expect_eq("no divergence before the fault", 64'(s.consistency_err), 64'(0));
     expect_eq("live access on the bank", 64'(s.occupancy), 64'(1));
     env.set_compare(0);
-    tst_fault_bank = b;
-    ->tst_fault_req;
+    inject_fault(tst_bank_mask_t'(1) << b, '0);
     gen.idle(4);
     s = watch.now();
     expect_eq("consistency_err after the fault", 64'(s.consistency_err), 64'(1));
@@ -1471,6 +1635,179 @@ class tst_consistency_fault extends dcm_test;
     expect_eq("consistency_err cleared by the reset", 64'(watch.now().consistency_err), 64'(0));
     gen.knobs.cmd_rate = 800;
     gen.run_random(600);
+  endtask
+endclass
+
+// Faults forced into two banks' entries of the bank table at once, each bank
+// with a live access: consistency_bank and the first-error bank are the lower
+// of the two. The model takes the same faults, so every output stays compared.
+class tst_consistency_fault_two_banks extends dcm_test;
+  localparam int ROUNDS = 8;
+
+  function new(string test_name, dcm_vif_t test_vif, int unsigned test_seed);
+    super.new(test_name, test_vif, test_seed);
+    start_cfg = stim_cfg(1, 3'd1, 4'd15, 4'd12);
+  endfunction
+
+  // The fault of one bank: CLOSED, or its row inverted while it stays OPEN.
+  function void add_fault(int bank, bit row_fault, ref tst_bank_mask_t closed_mask,
+                          ref tst_bank_mask_t row_mask);
+    if (row_fault) row_mask[bank] = 1;
+    else closed_mask[bank] = 1;
+  endfunction
+
+  static function string fault_name(bit row_fault);
+    string name;
+    name = row_fault ? "row" : "CLOSED";
+    return name;
+  endfunction
+
+  task body();
+    tst_snap_t      s;
+    tst_snap_t      s0;
+    tst_bank_mask_t closed_mask;
+    tst_bank_mask_t row_mask;
+    int             low;
+    int             high;
+    int             first;
+    bit             low_row;
+    bit             high_row;
+    start();
+    for (int round = 0; round < ROUNDS; round++) begin
+      // Kinds: both CLOSED, both rows, one of each, then the higher bank
+      // faulted two cycles before the lower one.
+      int kind = round % 4;
+      low = int'(dcm_ctrl_stim::rnd(TB_BANKS - 1));
+      high = low + 1 + int'(dcm_ctrl_stim::rnd(TB_BANKS - 1 - low));
+      low_row = kind == 1 || (kind >= 2 && dcm_ctrl_stim::rnd(2) != 0);
+      high_row = kind == 1 || (kind == 2 && !low_row) || (kind == 3 && dcm_ctrl_stim::rnd(2) != 0);
+      gen.act(low, rnd_row());
+      gen.act(high, rnd_row());
+      gen.col_when_free(1'(dcm_ctrl_stim::rnd(2)), low, gen.tag());
+      gen.col_when_free(1'(dcm_ctrl_stim::rnd(2)), high, gen.tag());
+      gen.pulse_clear();
+      gen.idle(3);
+      s0 = watch.now();
+      expect_eq("no divergence before the fault", 64'(s0.consistency_err), 64'(0));
+      expect_eq("no error captured before the fault", 64'(s0.first_valid), 64'(0));
+      expect_eq("two live accesses", 64'(s0.occupancy), 64'(2));
+      expect_eq("two live accesses in the stimulus view", 64'(gen.view.live_count()), 64'(2));
+      closed_mask = '0;
+      row_mask = '0;
+      if (kind == 3) begin
+        add_fault(high, high_row, closed_mask, row_mask);
+        inject_fault(closed_mask, row_mask);
+        gen.idle(2);
+        closed_mask = '0;
+        row_mask = '0;
+        add_fault(low, low_row, closed_mask, row_mask);
+        first = high;
+      end else begin
+        add_fault(low, low_row, closed_mask, row_mask);
+        add_fault(high, high_row, closed_mask, row_mask);
+        first = low;
+      end
+      inject_fault(closed_mask, row_mask);
+      gen.idle(3);
+      s = watch.now();
+      $display("[%0d] round %0d: banks %0d (%s) and %0d (%s), %s, consistency_bank %0d", gen.k,
+               round, low, fault_name(low_row), high, fault_name(high_row),
+               kind == 3 ? "higher first" : "at once", s.consistency_bank);
+      expect_eq("consistency_err after the fault", 64'(s.consistency_err), 64'(1));
+      expect_eq("divergence sticky", 64'(s.sticky[4]), 64'(1));
+      expect_true("divergence counted", s.divergence > 0 && s.divergence !== 'x);
+      expect_eq(
+          kind == 3 ? "consistency_bank is the bank of the first divergent cycle" :
+                    "consistency_bank is the lower of the two",
+          64'(s.consistency_bank), 64'(first));
+      expect_eq("first error: DIVERGENCE", 64'(s.first_class), 64'(4));
+      expect_eq("first error bank", 64'(s.first_bank), 64'(first));
+      expect_eq("both accesses still live", 64'(gen.view.live_count()), 64'(2));
+      // The data phases finish; a precharge-all rebuilds every bank.
+      gen.drain(2);
+      gen.prea();
+      gen.idle(2);
+    end
+    gen.pulse_clear();
+    gen.idle(2);
+    gen.knobs.cmd_rate = 800;
+    gen.run_random(600);
+    gen.drain(4);
+    expect_eq("no divergence after the last precharge-all", 64'(watch.now().consistency_err),
+              64'(0));
+  endtask
+endclass
+
+// A row mismatch forced on an OPEN bank: a live access with a known row to
+// that bank diverges, while a lower bank's live access does not. A live access
+// with an UNKNOWN row agrees with any row of an OPEN bank, and diverges only
+// once its bank reads CLOSED.
+class tst_consistency_fault_open_row extends dcm_test;
+  function new(string test_name, dcm_vif_t test_vif, int unsigned test_seed);
+    super.new(test_name, test_vif, test_seed);
+    start_cfg = stim_cfg(1, 3'd1, 4'd15, 4'd12);
+  endfunction
+
+  task body();
+    tst_snap_t s;
+    int        b;
+    int        lower;
+    start();
+    b = 1 + int'(dcm_ctrl_stim::rnd(TB_BANKS - 1));
+    lower = int'(dcm_ctrl_stim::rnd(b));
+    gen.act(lower, rnd_row());
+    gen.act(b, rnd_row());
+    gen.col_when_free(1'(dcm_ctrl_stim::rnd(2)), lower, gen.tag());
+    gen.col_when_free(1'(dcm_ctrl_stim::rnd(2)), b, gen.tag());
+    gen.idle(3);
+    s = watch.now();
+    expect_eq("no divergence before the fault", 64'(s.consistency_err), 64'(0));
+    expect_eq("two live accesses", 64'(s.occupancy), 64'(2));
+    inject_fault('0, tst_bank_mask_t'(1) << b);
+    gen.idle(3);
+    s = watch.now();
+    $display("[%0d] row of OPEN bank %0d inverted, live access on bank %0d: consistency_bank %0d",
+             gen.k, b, lower, s.consistency_bank);
+    expect_eq("consistency_err after the row fault", 64'(s.consistency_err), 64'(1));
+    expect_true("divergence counted", s.divergence > 0 && s.divergence !== 'x);
+    expect_eq("consistency_bank is the bank with the other row", 64'(s.consistency_bank), 64'(b));
+    expect_eq("first error: DIVERGENCE", 64'(s.first_class), 64'(4));
+    expect_eq("first error bank", 64'(s.first_bank), 64'(b));
+    gen.drain(2);
+    gen.prea();
+    gen.idle(2);
+    // An access to an UNKNOWN bank (after a reserved pattern) carries an
+    // UNKNOWN row; an ACTIVATE then opens the bank under it.
+    gen.act(b, rnd_row());
+    gen.idle(1);
+    gen.reserved();
+    gen.idle(1);
+    gen.pulse_clear();
+    gen.idle(2);
+    gen.col_when_free(0, b, gen.tag());
+    gen.act(b, rnd_row());
+    gen.idle(3);
+    s = watch.now();
+    expect_eq("no error before the faults", 64'(s.sticky), 64'(0));
+    expect_eq("one live access", 64'(s.occupancy), 64'(1));
+    inject_fault('0, tst_bank_mask_t'(1) << b);
+    gen.idle(3);
+    s = watch.now();
+    expect_eq("an UNKNOWN row agrees with any row of an OPEN bank", 64'(s.consistency_err), 64'(0));
+    expect_eq("no divergence counted", 64'(s.divergence), 64'(0));
+    inject_fault(tst_bank_mask_t'(1) << b, '0);
+    gen.idle(3);
+    s = watch.now();
+    expect_eq("an UNKNOWN row on a CLOSED bank diverges", 64'(s.consistency_err), 64'(1));
+    expect_eq("consistency_bank", 64'(s.consistency_bank), 64'(b));
+    gen.drain(2);
+    gen.prea();
+    gen.pulse_clear();
+    gen.idle(2);
+    gen.knobs.cmd_rate = 800;
+    gen.run_random(600);
+    gen.drain(4);
+    expect_eq("no divergence after the precharge-all", 64'(watch.now().consistency_err), 64'(0));
   endtask
 endclass
 
@@ -1559,8 +1896,20 @@ function automatic dcm_test dcm_make_test(string name, dcm_vif_t vif, int unsign
       tst_random_mixed t = new(name, vif, seed);
       return t;
     end
+    "reset_cfg_change": begin
+      tst_reset_cfg_change t = new(name, vif, seed);
+      return t;
+    end
     "consistency_fault": begin
       tst_consistency_fault t = new(name, vif, seed);
+      return t;
+    end
+    "consistency_fault_two_banks": begin
+      tst_consistency_fault_two_banks t = new(name, vif, seed);
+      return t;
+    end
+    "consistency_fault_open_row": begin
+      tst_consistency_fault_open_row t = new(name, vif, seed);
       return t;
     end
     "consistency_quiet": begin

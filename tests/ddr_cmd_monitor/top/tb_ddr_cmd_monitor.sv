@@ -85,19 +85,32 @@ module tb_ddr_cmd_monitor;
     forever #(CLK_HALF) clk = ~clk;
   end
 
-  // Fault injection: the named bank reads CLOSED in the bank table for one
-  // cycle, from the middle of a cycle to just after the next edge.
-  logic [2*TB_BANKS-1:0] fault_value;
+  // Fault injection, from the middle of a cycle to just after the next edge.
+  // A bank forced CLOSED is forced in the bank table's state register, so it
+  // stays CLOSED afterwards: the test keeps the command bus idle meanwhile,
+  // as the model assumes. A bank's row is inverted only where the second
+  // route reads the table, for that one cycle: the tracker's own checker
+  // rightly fires on a row that changes without an ACTIVATE.
+  logic [2*TB_BANKS-1:0] fault_state;
+  logic [TB_BANKS*TB_ROW_W-1:0] fault_row;
   initial begin
     forever begin
-      @(tst_fault_req);
+      @(fault_req);
       @(negedge clk);
-      fault_value = u_dut.u_bank_tracker.bank_state_reg;
-      fault_value[2*tst_fault_bank+:2] = STIM_BS_CLOSED;
-      force u_dut.u_bank_tracker.bank_state_reg = fault_value;
+      fault_state = u_dut.u_bank_tracker.bank_state_reg;
+      fault_row   = u_dut.u_bank_tracker.bank_row_reg;
+      for (int bank = 0; bank < TB_BANKS; bank++) begin
+        if (fault_closed_banks[bank]) fault_state[2*bank+:2] = STIM_BS_CLOSED;
+        if (fault_row_banks[bank])
+          fault_row[bank*TB_ROW_W+:TB_ROW_W] = ~fault_row[bank*TB_ROW_W+:TB_ROW_W];
+      end
+      if (fault_closed_banks != '0) force u_dut.u_bank_tracker.bank_state_reg = fault_state;
+      if (fault_row_banks != '0) force u_dut.u_consistency.bank_row_flat = fault_row;
+      fault_done++;
       @(posedge clk);
       #1;
-      release u_dut.u_bank_tracker.bank_state_reg;
+      if (fault_closed_banks != '0) release u_dut.u_bank_tracker.bank_state_reg;
+      if (fault_row_banks != '0) release u_dut.u_consistency.bank_row_flat;
     end
   end
 
