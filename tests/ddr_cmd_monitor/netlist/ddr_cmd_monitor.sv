@@ -130,19 +130,22 @@ module ddr_cmd_monitor #(
       .occupancy(occupancy)
   );
 
-  // The bench's fault-injection block names u_bank_tracker.bank_state_reg; this
-  // scope lets it elaborate, and a test that raises the fault fails instead of
-  // forcing a register that is not there.
+  // The bench's fault injection forces registers of the bank tracker and the
+  // consistency route by name. These scopes let it elaborate; they hold zero, so
+  // a test that forces them fails at the next edge instead of passing unforced.
   if (1) begin : u_bank_tracker
-    /* verilator lint_off UNDRIVEN */
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [2*BANKS-1:0] bank_state_reg;
-    /* verilator lint_on UNUSEDSIGNAL */
-    /* verilator lint_on UNDRIVEN */
+    logic [2*BANKS-1:0] bank_state_reg = '0;
+    logic [BANKS*ROW_W-1:0] bank_row_reg = '0;
+  end
+  if (1) begin : u_consistency
+    logic [BANKS*ROW_W-1:0] bank_row_flat = '0;
   end
 
-  always @(dcm_tb_pkg::tst_fault_req) begin
-    $display("TEST FAILED: bank-table fault injection needs the RTL; the netlist is flat");
-    $fatal(1, "fault injection on the netlist");
+  always @(posedge clk) begin
+    if (u_bank_tracker.bank_state_reg !== '0 || u_bank_tracker.bank_row_reg !== '0 ||
+        u_consistency.bank_row_flat !== '0) begin
+      $display("TEST FAILED: fault injection needs the RTL's bank table; the netlist is flat");
+      $fatal(1, "fault injection on the netlist");
+    end
   end
 endmodule
