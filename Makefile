@@ -1,6 +1,7 @@
 # Build of every block: lint, test and elab (per landing, all blocks), formal,
 # coverage and mutants (blocks past their first closure), synth and pnr (one
-# block at a time, BLOCK=<name>). Everything builds into $(BUILD)/.
+# block at a time, BLOCK=<name>), and the monitor's release runs on its flow
+# results, netlist-test and xstart. Everything builds into $(BUILD)/.
 
 SHELL     := bash
 BUILD     ?= build
