@@ -861,9 +861,14 @@ module tb_dcm_pend_queue #(
       st.dev_reset = 1'b1;
       st.kind = K_DESELECT;
       st.abandon_banks = '0;
+      // A device reset takes the accepted configuration word: CONFIG with
+      // legal fields, or UNKNOWN.
       if (coin()) begin
         st.mode_change = 1'b1;
         st.next_res = coin() ? R_CONFIG : R_UNKNOWN;
+        st.next_bl = $urandom_range(4, 1);
+        st.next_rl = $urandom_range(15, 2);
+        st.next_wl = $urandom_range(15, 1);
       end
     end else begin
       pick = $urandom_range(99, 0);
@@ -924,12 +929,10 @@ module tb_dcm_pend_queue #(
         end
       endcase
     end
+    // A monitor reset leaves the mode UNKNOWN until the pins are taken.
     if (st.rst) begin
       st.mode_change = 1'b1;
-      st.next_res = coin() ? R_CONFIG : R_UNKNOWN;
-      st.next_bl = $urandom_range(4, 1);
-      st.next_rl = $urandom_range(15, 2);
-      st.next_wl = $urandom_range(15, 1);
+      st.next_res = R_UNKNOWN;
     end
     return st;
   endfunction
