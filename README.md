@@ -1,93 +1,121 @@
-# ddr_cmd_monitor
+# DDR command-bus monitor and its companion blocks
 
-A passive DDR command-bus monitor in synthesizable Verilog-2005 for a
-broadcast frame-store chip. It sits beside the memory controller, sees only the
-controller's command pins and data-phase strobes, and rebuilds bank, row, mode
-and transaction state from them alone. It publishes every transaction,
-complete or abandoned (with a reason code), each row and burst length flagged
-known, unknown or configured, and flags protocol trouble live: per error class
-a one-cycle pulse, a sticky flag and a saturating counter, plus a sticky
-consistency pin fed by a second, transaction-derived reconstruction of bank
-state.
+Passive checkers in synthesizable Verilog-2005 for a broadcast frame-store
+chip. Each sits beside the memory controller, drives nothing toward it, and
+is a block of its own: its own top, file list, specification, bound
+checkers, benches and flow settings, usable without the others.
 
-Parameters: `BANKS=16`, `ROW_W=16`, `COL_W=10`, `PEND_DEPTH=8`, `TS_W=16`,
-`CNT_W=16`; also built and tested at `BANKS=8, PEND_DEPTH=4`.
-Targets: one command per clock at 100 MHz on IHP SG13G2; a transaction report
-within 2 cycles of its last data beat.
+| block | what it does | specification | state |
+|---|---|---|---|
+| `ddr_cmd_monitor` | rebuilds bank, row, mode and transaction state from the command pins and data-phase strobes; publishes every transaction, complete or abandoned with a reason, each row and burst length flagged known, unknown or configured; live error status and a second, transaction-derived view of bank state | `doc/ddr_cmd_monitor.rst` | release 1.0 |
+| `ddr_cmd_spacing` | judges fifteen command-to-command spacing rules (RCD, RP, RAS, RC, RRD, FAW, CCD, RTW, WTR, WR, RTP, RFC, MRD, MOD, XPR) against configured figures; violation stream with a FIFO, per-rule smallest spacing | `doc/ddr_cmd_spacing.rst` | features complete; lint, test, elab |
+| `ddr_refresh_auditor` | keeps the least and greatest refresh debt consistent with the pins (1x, 2x, 4x fine granularity); OVERDUE, EXCESS, BANK_OPEN and CONFIG only when provable | `doc/ddr_refresh_auditor.rst` | features complete; lint, test, elab |
+| `ddr_frame_addr_seq` | taps a stream of the monitor's report fields and checks that each configured frame-buffer stream walks its region in raster order (JUMP, SHORT_FRAME, LOST, BURST, UNPLACED, CONFIG) | `doc/ddr_frame_addr_seq.rst` | features complete; lint, test, elab |
 
-The specification is `doc/ddr_cmd_monitor.rst`: pins, command truth table, mode
-register, legality table, order of effects, framing, queue, report, status.
+All blocks: one clock `clk` at 100 MHz on IHP SG13G2, synchronous active-low
+`rst_n` (releasing it mid-traffic is the late attach), registered inputs and
+outputs, one command or transfer judged per clock. The two command-pin
+companions reuse the monitor's decoder `rtl/dcm_cmd_decode.v` (its truth table
+is the project's own, in the monitor's specification). Coverage, formal,
+mutants and `make pnr` run on the monitor; the companions take them at their
+first closure.
 
 ## Layout
 
 | folder | contents |
 |---|---|
-| `rtl/` | the units, the constants header `dcm_defs.vh`, the top `ddr_cmd_monitor.v`, file list `ddr_cmd_monitor.f` |
-| `sva/` | one bound SystemVerilog checker per unit (each file ends with its `bind`) |
-| `sva/formal/` | SymbiYosys jobs and their one-expression property files, `run.sh` |
+| `rtl/` | per block: top `<block>.v` (wiring only), file list `<block>.f`, units `<prefix>_*.v`, constants `<prefix>_defs.vh`; prefixes `dcm`, `dcs`, `dra`, `dfs` |
+| `sva/` | one bound SystemVerilog checker per unit, `<unit>_checker.sv` (each ends with its `bind`); a block's checkers are those of the units in its file list |
+| `sva/formal/` | the monitor's SymbiYosys jobs and one-expression property files, `run.sh` |
 | `tests/<block>/unit/` | self-checking unit benches, one per unit |
 | `tests/<block>/top/` | class-based top-level bench `tb_<block>` (sources in `bench.f`): stimulus, independent reference model, scoreboard, coverage, tests |
-| `tests/` | `run_tests.sh` (make test), `coverage.sh`, `mutants.sh` |
-| `tests/cases/<block>/` | run lists `unit_tests.txt`, `top_tests.txt` (bench or test, seed, parameter set), `mutants.tsv`, `coverage_exclusions.txt` |
-| `flow/<block>/` | OpenROAD flow settings and SDC of a block; `flow/report_summary.sh` reads the reports |
-| `doc/` | specification (reStructuredText) |
+| `tests/ddr_frame_addr_seq/system/` | system bench: `ddr_cmd_monitor` driven from its pins, its report port on the sequence checker's tap |
+| `tests/ddr_cmd_monitor/netlist/` | pin wrapper for the netlist test and the X-start bench of the routed netlist |
+| `tests/cases/<block>/` | run lists `unit_tests.txt`, `top_tests.txt`, `system_tests.txt`; the monitor's `mutants.tsv` and `coverage_exclusions.txt` |
+| `tests/` | `run_tests.sh` (make test), `sim_flags.sh`, `coverage.sh`, `mutants.sh` |
+| `flow/<block>/` | OpenROAD flow settings `config.mk` and `constraint.sdc` of a block; `flow/report_summary.sh` reads the flow's reports |
+| `doc/` | one specification per block (reStructuredText) |
 
 ## Build and test
 
-Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`; for `make pnr`
-the OpenROAD flow scripts in `$FLOW_HOME` with IHP SG13G2 in `$PDK_ROOT`.
+Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys
+(yices, bitwuzla); for `make synth`, `make pnr`, `make netlist-test` and
+`make xstart` the OpenROAD flow scripts in `$FLOW_HOME` with IHP SG13G2 in
+`$PDK_ROOT`, and Icarus Verilog.
 
-    make lint    # Verilator -Wall and slang on RTL and benches, Verible format check
-    make test    # every unit and top-level run of tests/cases/; prints "N passed, N failed"
-    make elab    # Yosys read_slang at both parameter sets: no latch, loop, undriven or multiply driven net
-    make formal  # SymbiYosys proofs of the key control properties (sva/formal/)
-    make coverage  # make test again with line and branch coverage: 90 % targets, every cover point hit
-    make mutants   # the 30 planted faults of tests/cases/mutants.tsv, each against its test
-    make pnr     # release only: OpenROAD flow on IHP SG13G2 into build/pnr
+    make lint      # per block: Verilator -Wall and slang -Werror on RTL (both sets), checkers, every bench; Verible format check
+    make test      # every run of tests/cases/<block>/; prints "N passed, N failed"
+    make elab      # Yosys read_slang at both sets: no latch, loop, undriven or multiply driven net
+    make formal    # the monitor's SymbiYosys proofs (sva/formal/)
+    make coverage  # the monitor's runs again with line and branch coverage: 90 % targets, every cover point hit
+    make mutants   # the monitor's 30 planted faults of tests/cases/ddr_cmd_monitor/mutants.tsv
+    make synth BLOCK=<block>   # stock flow to the floorplan: cells and worst setup slack at 10 ns
+    make pnr BLOCK=<block>     # release: stock OpenROAD flow to a routed layout in build/pnr-<block>
+    make netlist-test          # the monitor's synthesized netlist runs one top-level test
+    make xstart                # the monitor's routed netlist from X in Icarus: control outputs known after reset
 
-The test command is `make test`. CI runs `bash .ci/run`, which checks the
-tools and runs `make lint`, `make test`, `make elab`, `make formal`,
-`make coverage` and `make mutants` from a clean `build/`; on a clean clone
-with an empty `HOME` it passed in 12 to 17 minutes on 8 cores.
+`BLOCKS="<block> ..."` limits lint, test and elab to some blocks; all four by
+default. The test command is `make test`. CI runs `bash .ci/run`, which checks
+the tools and runs `make lint`, `make test`, `make elab`, `make formal`,
+`make coverage` and `make mutants` from a clean `build/`.
 
 Every simulation is built with `--x-assign unique --x-initial unique` and run
 with `+verilator+rand+reset+2` and a fixed seed, with all checkers bound and
 assertions on. A run passes only when it exits 0 and prints `TEST PASSED`.
+Every bench has a cycle watchdog, and every top-level scoreboard checks every
+output of its design on every cycle against a reference model written from
+the specification, counting its checks per output group and failing on a
+group never checked.
 
-## What works today
+## ddr_cmd_monitor, release 1.0
 
-- Every unit of the specification in RTL (`rtl/`), wired at the top with no
-  logic of its own and nothing tied off; each unit has a bound checker.
-- `make lint`: Verilator `-Wall` (RTL at both parameter sets, RTL with
-  checkers, every bench) and slang `-Wextra -Werror`, and Verible's format
-  check on every RTL, checker and bench file. Waivers are `lint_off`
-  comments, each with its reason beside it.
-- `make test`: 24 unit-bench runs (each unit, two seeds, every parameterised
-  unit also at a smaller set) and 30 top-level runs (12 tests, 2 or 3 seeds each, 12 runs at
-  the small set). Unit benches carry their own models written from the
-  specification; the top-level bench checks every output of the design on
-  every cycle against an independent reference model, and each test adds its
-  own checks on the pins. 54 passed, 0 failed on main.
-- `make formal`: SymbiYosys k-induction (smtbmc, depth 4) of the key control
-  properties of the pending queue, data framer, report, mode state and bank
-  tracker, at the defaults and the small set: 9 tasks, all PASS, about 10 s.
-  Each property is one expression (`sva/formal/<unit>_props.sv`) and names the
-  concurrent property of the unit's checker that it mirrors and that runs in
-  every simulation. Each proof assumes of its inputs what the neighbouring
-  unit guarantees; those assumptions are listed in the props files.
-- `make coverage`: the `make test` lists again with Verilator line and branch
-  coverage; merged, 100 % of the RTL's line points (71 of 71) and branch points
-  (140 of 140), and every cover point of the benches and checkers hit (71 of
-  71), against targets of 90 %, 90 % and all. No exclusion is needed; the
-  exclusions file `tests/cases/ddr_cmd_monitor/coverage_exclusions.txt` takes one per line
-  with its reason.
-- `make mutants`: 30 deliberate one-line faults (`tests/cases/ddr_cmd_monitor/mutants.tsv`,
-  lines drawn once with `shuf`, 15 in control logic and 15 in the data path),
-  each planted in a copy of `rtl/` and run against the test named in the table
-  after that test has passed on the real RTL: 30 killed, none waived.
-- `make elab`: Yosys `read_slang`, `proc`, `flatten`, `check -assert` and a
-  latch select at both parameter sets: no latch, loop, undriven or multiply
-  driven net.
+Parameters: `BANKS=16`, `ROW_W=16`, `COL_W=10`, `PEND_DEPTH=8`, `TS_W=16`,
+`CNT_W=16`; also built and tested at `BANKS=8, PEND_DEPTH=4`. Targets: one
+command per clock at 100 MHz on IHP SG13G2; a transaction report within 2
+cycles of its last data beat. The specification (`doc/ddr_cmd_monitor.rst`)
+holds the pins, the command truth table, mode register 0, the legality table,
+the order of effects, framing, queue, report and status. After a monitor
+reset the mode is UNKNOWN until the configuration filter, reset to the
+invalid word, accepts a pin word; with steady pins the mode is CONFIG from
+the fifth cycle after the release, and a reset may be one cycle long.
+
+What was run for the release, on main unless said otherwise:
+
+- `make lint`, `make test`, `make elab`, `make formal`, `make coverage` and
+  `make mutants`, all through `.ci/run` on a clean clone.
+- `make test`: 24 unit runs and 38 top-level runs of the monitor (15 tests,
+  both parameter sets). Every top-level run checks every output on every cycle
+  against the independent reference model (bank state in an associative array
+  keyed by bank).
+- `make formal`: SymbiYosys k-induction of the key control properties of the
+  pending queue, data framer, report, mode state and bank tracker, and of the
+  decoder and bank tracker together, at the defaults and the small set: 11
+  tasks in 6 jobs, all PASS. Each property is one expression
+  (`sva/formal/<unit>_props.sv`) and is mirrored by a concurrent property in
+  the unit's checker that runs in every simulation. Proved among them: a legal
+  mode-register-0 write never carries a reserved field (over decoder and bank
+  tracker, no assumption); the mode state comes out of reset at the invalid
+  word and never shows a reserved burst code unless the mode is UNKNOWN (which
+  is why the pending queue has no guard for one).
+- `make pnr` (stock OpenROAD flow, `flow/ddr_cmd_monitor/`), on a clone of
+  main at the commit "Pending queue: burst-code guard removed"; the monitor's
+  RTL, flow settings and the report reader have not changed since. The routed
+  netlist of that run was then used by `make netlist-test` and `make xstart`
+  from main (`PNR_WORK` pointing at it).
+
+| figure | target | measured | measured by |
+|---|---|---|---|
+| report latency, last data beat on the pins to `m_txn_valid`, ready high | at most 2 cycles | 2 cycles in every top-level run (largest seen) | `make test` (printed by every top-level test) |
+| commands acted on per clock, command on every cycle | 1 | 1.000 (10,000 in 10,000 cycles, 3 runs) | `make test`, `one_cmd_per_clock` |
+| RTL line points, branch points, cover points | 90 %, 90 %, all | 68 of 68, 132 of 132, 71 of 71 | `make coverage` |
+| planted faults killed | 30 of 30, at most 2 waived | 30 of 30 killed, none waived | `make mutants` |
+| cells after synthesis, IHP SG13G2 | under 10,000 (architecture estimate) | 9,616 | `make pnr` (synthesis report) |
+| worst setup slack at 10 ns, slow corner, after route | no negative slack | +1.22 ns, 0 setup violations | `make pnr` (`6_finish.rpt`, read by `flow/report_summary.sh`) |
+| worst hold slack, fast corner, after route | no negative slack | +0.13 ns, 0 hold violations | `make pnr` (as above) |
+| routing | every net routed, no router DRC violation | 11,031 signal nets all wired; router DRC clean after 8 iterations; 0 antenna, slew and capacitance violations | `make pnr` (`5_route_drc.rpt` empty) |
+| max-fanout warnings | none on a path under 1 ns of slack | 89, all clock-tree nets (`clknet_0_clk`, 88 `clknet_leaf_*`), on no data path; the flops they clock have at least +1.22 ns | `flow/fanout_slack.tcl` in the `make pnr` work folder |
+| synthesized netlist, one top-level test | passes | `random_mixed` seed 1 passes on the flow's netlist with the PDK's Liberty cells: 1,099,549 checks, 0 errors | `make netlist-test` |
+| routed netlist from X in Icarus | every control output known after reset | 684 cycles after reset with traffic: 108,756 control-output bits checked, 0 X or Z | `make xstart` |
 
 ### The top-level tests
 
@@ -103,71 +131,153 @@ assertions on. A run passes only when it exits 0 and prints `TEST PASSED`.
 | `mode_sources` | mode from a mode write (KNOWN), from the pins (CONFIG), from neither (UNFRAMED) |
 | `illegal_rows` | every illegal row of the legality table, precharge with two accesses outstanding, access to a closed bank, device reset mid-burst |
 | `random_mixed` | mixed legal and illegal traffic with device and monitor resets in operation |
+| `reset_cfg_change` | one-cycle monitor resets with the configuration pins changing during and right after them, from random initial state, and a one-edge power-up reset |
 | `consistency_fault` | a fault forced into the bank table from the bench raises `consistency_err` with the forced bank |
+| `consistency_fault_two_banks` | two banks forced at once: `consistency_bank` is the lower one |
+| `consistency_fault_open_row` | a row mismatch forced on an OPEN bank |
 | `consistency_quiet` | long legal traffic: `consistency_err` stays low |
 
-## Measured figures
+## ddr_cmd_spacing
 
-| figure | target | measured | measured by |
-|---|---|---|---|
-| report latency, last data beat on the pins to `m_txn_valid`, ready high | at most 2 cycles | 2 cycles in every top-level run (largest seen) | `make test` (printed by every top-level test) |
-| commands acted on per clock, command on every cycle | 1 | 1.000 (10,000 in 10,000 cycles, 3 runs) | `make test`, `one_cmd_per_clock` |
-| RTL line points, branch points, cover points (covergroup bins and cover properties) | 90 %, 90 %, all | 71 of 71, 140 of 140, 71 of 71 | `make coverage` |
-| planted faults killed | 30 of 30, at most 2 waived | 30 of 30, none waived | `make mutants` |
-| cells after synthesis, IHP SG13G2 | under 10,000 (architecture estimate) | 9,522 | `make pnr` flow (synthesis report) |
-| worst setup slack at 10 ns (100 MHz), slow corner, after route | no negative slack | +1.70 ns, 0 setup violations | `make pnr` flow (`6_finish.rpt`, read by `flow/report_summary.sh`) |
-| worst hold slack, fast corner, after route | no negative slack | +0.12 ns, 0 hold violations | `make pnr` flow (as above) |
-| router DRC | none | clean | `make pnr` flow (`5_route_drc.rpt` empty) |
+Taps the monitor's command pins (`s_ddr_reset_n`, `cs_n`, `ras_n`, `cas_n`,
+`we_n`, `ba`, `addr`) and judges fifteen rules, each with an enable bit, a
+figure (`FIG_W=8` bits) and an error class. Per-bank and global saturating
+ages with witnessed bits: after a late attach no rule is judged from unseen
+history, and the first witnessed pair is. PRECHARGE-ALL counts as a precharge
+of every bank; FAW uses the last four ACTIVATEs. Every rule is a parallel
+compare; one pipeline stage after the compare feeds status and the violation
+FIFO (`VIOL_DEPTH=4`), so a command on the pins shows on `m_viol_valid` 3
+cycles later with an empty FIFO. Overflow of the FIFO is counted, pulsed and
+sticky. Per rule the smallest spacing since the last clear. Parameters
+`BANKS=16, ROW_W=16, TS_W=16, CNT_W=16, FIG_W=8, VIOL_DEPTH=4`; small set
+`BANKS=8, VIOL_DEPTH=2`.
 
-The flow figures come from one run of the stock OpenROAD flow with
-`flow/ddr_cmd_monitor/config.mk` and `flow/ddr_cmd_monitor/constraint.sdc`, the settings `make pnr` uses, on a
-copy of `rtl/` taken before the last comment-only edits; `make pnr` itself has
-not been run on main. The flow reports 95 max-fanout warnings (no slew or
-capacitance violation).
+Tests: 21 unit runs (seven units, two seeds and a smaller set each) and 33
+top-level runs: `rule_edges` (every rule broken by one cycle and met at its
+figure), `rule_disabled`, `faw_window`, `prea_all_banks`, `late_attach`,
+`dev_reset_xpr`, `fifo_overflow` (under back-pressure), `clear_same_cycle`,
+`cfg_apply_live`, `age_saturation`, `rate_latency`, `random_legal` (zero
+violations), `random_inject`, `random_attach`, at both sets. The reference
+model keeps each bank's history as cycle numbers in an associative array and
+judges by subtraction, a different route from the design's ages.
+
+## ddr_refresh_auditor
+
+Taps the same command pins and keeps the controller's refresh debt as a least
+and a greatest value consistent with the pins (`debt_lo`, `debt_hi`,
+`debt_exact`), counted on its own interval timer; the unknown phase of the
+controller's timer is covered by the specification's pairing rule. OVERDUE
+only when even the least debt is above the postponement limit (once per
+interval while it stays there), EXCESS only when even the greatest debt is
+below the pull-in limit after a REFRESH, BANK_OPEN only for a bank provably
+OPEN in its own open-bank view, CONFIG for a setting that cannot be judged
+(zero interval, a limit above 8, reserved mode, or an interval that is not a
+multiple of the 2x or 4x factor). Bounds narrow instead of implying an
+unprovable violation and are clamped to the limit after a report. After a
+device reset the debt waits at (0, 0) (`debt_waiting`) until the first
+REFRESH or ACTIVATE starts the service. Pins to error pulse: 2 cycles.
+Parameters `BANKS=16, ROW_W=16, INTERVAL_W=16, DEBT_W=7, TS_W=16, CNT_W=16`;
+small set `BANKS=4, INTERVAL_W=14, TS_W=8, CNT_W=4`.
+
+Tests: 20 unit runs (six units) and 42 top-level runs: `postpone_limit`,
+`pullin_limit` (each exactly at the limit and one beyond), `fgr_modes`,
+`refresh_bank_open`, `refresh_banks_unknown`, `late_attach_narrowing` (the
+specification's worked example cycle by cycle), `device_reset_exact`,
+`mode_change`, `invalid_settings`, `clear_in_violation`, `legal_random` (zero
+errors), `injected_random`, `reset_in_operation`, `rate_latency`,
+`saturation`. The reference model keeps the set of every debt value
+consistent with the pins and takes its least and greatest member each cycle;
+a controller model keeps its own debt and timer phase, and a watcher checks
+that the controller's true debt lies inside the published bounds.
+
+## ddr_frame_addr_seq
+
+Taps a valid/ready transaction stream with the monitor's report fields
+(`s_txn_*`, both handshake wires inputs) and checks per stream (`STREAMS=4`)
+that each walks its region in raster order under either address map
+(row-bank-column or bank-row-column): the first transfer anchors, each later
+one must sit at the expected next address, the region's end wraps and counts.
+JUMP, SHORT_FRAME, LOST (an abandoned transfer inside a region; one hole is
+one error), BURST, UNPLACED (row flagged unknown: counted, not judged) and
+CONFIG (an illegal setting or two enabled regions that overlap). Per stream:
+position known, frame count, address of its latest error. Three register
+stages: a transfer on the tap shows its error pulse 3 cycles later.
+Parameters `STREAMS=4, BANKS=16, ROW_W=16, COL_W=10, TS_W=16, CNT_W=16`; small
+set `STREAMS=2, BANKS=8`.
+
+Tests: 16 unit runs (five units), 29 top-level runs (`clean_frames` on four
+interleaved streams with both maps, `skip_repeat_back`, `early_restart`,
+`abandoned_write`, `wrong_burst`, `unknown_rows`, `overlap_regions`,
+`late_attach`, `apply_mid_run`, `clear_same_cycle`, `random_faults`,
+`rate_latency`) and 3 system runs: `ddr_cmd_monitor` driven from its command
+pins with its report port on the tap, two frames written and two read, one
+write whose data never comes abandoned by the monitor and seen here as LOST.
+
+## Companion figures
+
+| figure | target | `ddr_cmd_spacing` | `ddr_refresh_auditor` | `ddr_frame_addr_seq` | measured by |
+|---|---|---|---|---|---|
+| judged per clock, input every cycle | 1 | 1.000 (100 in 100) | 1.000 | 1.000 (600 in 600) | `make test`, `rate_latency` |
+| latency, pins (tap) to error pulse | the specification's | 3 cycles (`m_viol_valid`, empty FIFO) | 2 cycles | 3 cycles | `make test`, `rate_latency` |
+| cells after synthesis, IHP SG13G2 | - | 10,374 | 2,830 | 9,324 | `make synth BLOCK=<block>` |
+| worst setup slack at 10 ns, slow corner, floorplan | no negative slack | +5.42 ns | +2.21 ns | +4.39 ns | `make synth BLOCK=<block>` |
+
+`make synth` runs the stock flow with the block's `flow/<block>/config.mk`
+as far as the floorplan, where the flow first reports timing (no placement or
+wire parasitics, ideal clocks); the figures are from one run on main.
+`make pnr` has not been run on the companion blocks.
 
 ## Known issues
 
 A failing run listed here (its name in backquotes, a reason after it) is
-reported by `make test` but does not fail it. The other lines are weaknesses,
-targets not yet met and features not yet built.
+reported by `make test` but does not fail it. The other lines are weaknesses
+and limits; none is a known data corruption or hang.
 
 No test run fails on main today.
 
-- Coverage cannot see two files: `rtl/dcm_consistency.v` and the top are
-  continuous assignments without conditions, so they have no line or branch
-  point (toggle coverage is not collected). The `c_kind` cover in the decoder
-  checker sits in a generate loop that Verilator merges into one point, so it
-  shows that some command kind was decoded, not each one (the decoder's case
-  arms are covered by line points).
-- The mutation table's draw fell on six units; none of its 30 lines is in
-  `dcm_data_framer`, `dcm_consistency` or `dcm_sync_2ff`. 29 of the 30 are
-  first stopped by a bound checker; whether the benches' own checks alone
-  would catch them was not measured.
-- Two assumptions of the mode-state proof are not proved anywhere: a legal
-  mode-register-0 write never carries a reserved field (the decoder's
-  `cmd_mode_reserved` check, read but not proved), and the unreset
-  configuration filter starts from a normalised word.
-- The configuration synchronizer and stability filter are not reset (they
-  refill from the pins). If the configuration pins never hold one word for two
-  cycles during the first monitor reset, the accepted word can keep its
-  power-up value, and the mode can come up CONFIG with illegal fields (write
-  latency 0 would wrap the window start). The specification requires the
-  reset to be held 8 cycles with the pins steady; the design does not check it.
 - Verilator simulates two states, so the checkers' "no X after reset"
-  properties and the scoreboard's `!==` comparisons cannot see an X there; they
-  mean something only in a four-state simulator. Not done yet (both belong to
-  a release): a top-level test on the synthesized netlist, and its run from X
-  in Icarus showing every control output known after reset.
+  properties and the scoreboards' `!==` comparisons cannot see an X in
+  simulation. For the monitor the four-state check is `make xstart` on the
+  routed netlist; the companion blocks have no four-state run yet.
+- `make netlist-test` builds the netlist without the bound checkers (they bind
+  to units that the flat netlist lacks) and runs one test at the default set;
+  its pin wrapper repeats the top's port list and the names of the registers
+  the bench's fault injection forces, so a port change needs a wrapper edit.
+- Coverage (monitor) cannot see two files: `rtl/dcm_consistency.v` and the top
+  are continuous assignments without conditions, so they have no line or
+  branch point (toggle coverage is not collected). The `c_kind` cover in the
+  decoder checker sits in a generate loop that Verilator merges into one
+  point, so it shows that some command kind was decoded, not each one.
+- The mutation table's draw fell on six units; none of its 30 lines is in
+  `dcm_data_framer`, `dcm_consistency` or `dcm_sync_2ff`. Most are first
+  stopped by a bound checker; whether the benches' own checks alone would catch
+  them was not measured.
+  After the release's RTL changes 17 rows were re-pointed to the same text on
+  its new line; m26's drawn statement (the monitor-reset load of the mode
+  resolution) now loads UNKNOWN, so its row keeps that statement with a wrong
+  reset resolution as the fault.
 - Verilator 5.052 mis-samples a net declared inside a generate loop when it
-  is used in `$past` or before `|=>`; the checkers avoid that pattern (they
-  use module-level vectors indexed by the loop variable). A new checker that
-  uses it may fire falsely or miss a fault.
-- An early probe planted two one-line faults in copies of the RTL that an
-  earlier form of the top-level bench did not catch: one in the
-  lowest-divergent-bank encoder of `dcm_consistency` (the consistency fault
-  test forces one bank only) and one in the burst-code guard of
-  `dcm_pend_queue` (possibly unreachable: the mode fields are legal whenever
-  the mode is not UNKNOWN). Neither is in the mutation table. The encoder
-  fault (each divergent bank taken as the lowest) was run by hand on a copy
-  against `tb_dcm_consistency` seed 1, which fails on it; the guard fault has
-  not been run against the current benches or analysed.
+  is used in `$past` or before `|=>`; the checkers avoid that pattern. A new
+  checker that uses it may fire falsely or miss a fault.
+- `ddr_frame_addr_seq`: two enabled streams may not overlap whatever their
+  directions (the architecture's rule), so one configuration cannot check both
+  the writing and the reading of the same frame buffer; the system case uses
+  two buffers. Its first-error stamps are the tapped `issue_ts`/`end_ts` (the
+  producer's time base), 0 for CONFIG.
+- `ddr_refresh_auditor`: a violation shorter than one interval of timer-phase
+  uncertainty is not provable and not reported; every apply restarts the timer
+  and widens the bounds by one; a late attach during the device's
+  initialisation (the auditor's reset released after the device reset) can
+  report OVERDUE for a legal controller that has not yet started its refresh
+  service, because nothing on the pins tells initialisation from service; the
+  start of service after a device reset is the first REFRESH or ACTIVATE, an
+  assumption the specification states with its consequences.
+- `ddr_cmd_spacing`: `min_spacing` at `AGE_MAX` cannot tell "no pair seen"
+  from "a pair 255 or more cycles apart"; bank state is not tracked, so a
+  PRECHARGE to a closed bank is judged like any other; the pipeline stage after
+  the compare was added by design, not because synthesis needed it.
+- Counter saturation at the default 16-bit width is reached only in unit
+  benches (with `CNT_W=4`) and at the small sets, not in default top-level runs.
+- Unit benches repeat their check bookkeeping (expect functions, the cycle
+  engine, the watchdog) bench by bench; each keeps its own encodings on
+  purpose, for independence from the design and from each other.
