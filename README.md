@@ -261,6 +261,10 @@ No test run fails on main today.
 - Verilator 5.052 mis-samples a net declared inside a generate loop when it
   is used in `$past` or before `|=>`; the checkers avoid that pattern. A new
   checker that uses it may fire falsely or miss a fault.
+- Verilator 5.052 drops a clocking-block drive whose value equals the
+  clocking variable's random power-up value, so a pin assigned directly at
+  time 0 to another value stays there. The monitor's bench also assigns its
+  first pin word directly; a new bench that mixes the two can hit this.
 - `ddr_frame_addr_seq`: two enabled streams may not overlap whatever their
   directions (the architecture's rule), so one configuration cannot check both
   the writing and the reading of the same frame buffer; the system case uses
