@@ -17,17 +17,27 @@ source tests/sim_flags.sh
 VL_FLAGS="$VL_BASE_FLAGS --coverage-user -Irtl ${VL_EXTRA:-}"
 mkdir -p "$BUILD/logs"
 
+# The checkers of a list of RTL files: sva/<unit>_checker.sv of each unit that has one.
+checkers_of() {
+  local f
+  for f in "$@"; do f=${f#rtl/}; [ -f "sva/${f%.v}_checker.sv" ] && echo "sva/${f%.v}_checker.sv"; done | tr '\n' ' '
+}
 # One build per bench and parameter variant: "<block> <dir> <top> <extra flags...>".
-# A block's checkers are sva/<unit>_checker.sv of the units in its file list.
+# A block's checkers are those of the units in its file list; a system bench
+# names every block's file list in its own bench.f and takes all their checkers.
 build_one() {
-  local block=$1 dir=$2 top=$3 rtl sva srcs
+  local block=$1 dir=$2 top=$3 lists rtl sva srcs
   shift 3
-  rtl=$(grep '\.v$' "rtl/$block.f" | tr '\n' ' ')
-  sva=$(for f in $rtl; do f=${f#rtl/}; [ -f "sva/${f%.v}_checker.sv" ] && echo "sva/${f%.v}_checker.sv"; done | tr '\n' ' ')
   if [ "${top%_system}" != "$top" ]; then
-    # A system bench names every block's file list in its own bench.f.
-    rtl=$(sed -n 's|^-f \(rtl/.*\.f\)$|\1|p' "tests/$block/system/bench.f" | xargs grep -h '\.v$' | sort -u | tr '\n' ' ')
-    sva=$(for f in $rtl; do f=${f#rtl/}; [ -f "sva/${f%.v}_checker.sv" ] && echo "sva/${f%.v}_checker.sv"; done | tr '\n' ' ')
+    lists=$(sed -n 's|^-f \(rtl/.*\.f\)$|\1|p' "tests/$block/system/bench.f")
+  else
+    lists=rtl/$block.f
+  fi
+  # shellcheck disable=SC2086
+  rtl=$(grep -h '\.v$' $lists | awk '!seen[$0]++' | tr '\n' ' ')
+  # shellcheck disable=SC2086
+  sva=$(checkers_of $rtl)
+  if [ "${top%_system}" != "$top" ]; then
     srcs="-Itests/$block/top $sva -f tests/$block/system/bench.f"
   elif [ "$top" = "tb_$block" ]; then
     srcs="-Itests/$block/top -f rtl/$block.f $sva -f tests/$block/top/bench.f"
@@ -66,7 +76,7 @@ run_one() {
     echo "FAIL $name"
   fi
 }
-export -f build_one run_one
+export -f checkers_of build_one run_one
 
 # Run names: "<block>:<bench>[_<overrides>]:<seed>", "<block>:top:<test>:<set>:<seed>"
 # and "<block>:system:<set>:<seed>".
