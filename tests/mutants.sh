@@ -35,6 +35,8 @@ build_and_run() {
     echo "ERROR build failed ($dir/build.log)"
     return
   fi
+  # Only the executable is needed; precompiled headers alone take ~190 MB a build.
+  rm -f "$dir/obj"/*.gch "$dir/obj"/*.o "$dir/obj"/*.a
   (cd "$dir/obj" && timeout 300 "./V$top" +verilator+rand+reset+2 "+verilator+seed+$seed" \
     "+seed=$seed" $plus) >"$dir/run.log" 2>&1
   local rc=$?

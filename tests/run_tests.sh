@@ -48,6 +48,8 @@ build_one() {
   # shellcheck disable=SC2086
   if $VERILATOR $VL_FLAGS -Mdir "$BUILD/$dir" --top-module "$top" "$@" $srcs \
     >"$BUILD/logs/build-${dir//\//-}.log" 2>&1; then
+    # Only the executable is needed; precompiled headers alone take ~190 MB a build.
+    rm -f "$BUILD/$dir"/*.gch "$BUILD/$dir"/*.o "$BUILD/$dir"/*.a
     echo "built $dir"
   else
     echo "BUILD FAILED $dir (see $BUILD/logs/build-${dir//\//-}.log)"
