@@ -269,6 +269,20 @@ module dcm_pend_queue_checker #(
       col_lat == ((cmd_kind == CMD_WRITE) ? mode_wl : mode_rl))
   else $error("col_lat %0d wrong", col_lat);
 
+  // The queue sizes windows from the mode in force with no guard of its own:
+  // the mode state guarantees legal fields whenever the mode is not UNKNOWN.
+  a_mode_in_force_legal :
+  assert property (@(posedge clk) disable iff (!checking)
+      (mode_res != RES_UNKNOWN) |-> (mode_bl inside {[BL_MIN : BL_MAX]}) && (mode_rl >= RL_MIN)
+      && (mode_wl >= WL_MIN))
+  else
+    $error(
+        "mode in force with reserved fields: burst %0d read %0d write %0d",
+        mode_bl,
+        mode_rl,
+        mode_wl
+    );
+
   a_col_cycles :
   assert property (@(posedge clk) disable iff (!checking)
       col_cycles == ((mode_bl >= BL_MIN && mode_bl <= BL_MAX) ? 4'(1 << (mode_bl - 1)) : 4'd0))
