@@ -38,7 +38,8 @@ all: lint test elab
 
 # ---------------------------------------------------------------- lint
 # Warnings are errors: -Wall without -Wno-fatal, slang -Werror. Per block: the
-# RTL at both parameter sets, with its checkers, every unit bench, the top bench.
+# RTL at both parameter sets, with its checkers, every unit bench, the top bench,
+# the X-start bench and any system bench.
 lint: $(addprefix lint-,$(BLOCKS)) lint-formal lint-format
 
 lint-%:
@@ -61,6 +62,10 @@ lint-%:
 	  slang -Irtl $(call rtl_of,$*) $(call sva_of,$*) tests/$*/unit/$$tb.sv --top $$tb -Werror || exit 1; \
 	done
 	slang -Irtl -Itests/$*/top -f rtl/$*.f $(call sva_of,$*) -f tests/$*/top/bench.f --top tb_$* -Werror
+	$(VERILATOR) --lint-only -Wall --timing --timescale 1ns/1ps -Irtl -f rtl/$*.f \
+	  tests/$*/xstart/tb_$(prefix.$*)_xstart.v --top-module tb_$(prefix.$*)_xstart
+	slang --timescale 1ns/1ps -Irtl -f rtl/$*.f tests/$*/xstart/tb_$(prefix.$*)_xstart.v \
+	  --top tb_$(prefix.$*)_xstart -Werror
 	@if [ -f tests/$*/system/bench.f ]; then set -x; \
 	  $(VERILATOR) --lint-only -Wall --timing -Irtl -Itests/$*/top $(call sys_sva_of,$*) \
 	    -f tests/$*/system/bench.f --top-module tb_$(prefix.$*)_system && \
@@ -79,7 +84,7 @@ lint-formal:
 # --verify takes one file at a time; any file that would change fails lint.
 FORMAT_FILES = $(sort $(foreach b,$(BLOCKS),$(call rtl_of,$(b)) $(wildcard rtl/$(prefix.$(b))_defs.vh) \
                  $(call sva_of,$(b)) $(wildcard tests/$(b)/unit/*.sv tests/$(b)/top/*.sv tests/$(b)/top/*.svh \
-                 tests/$(b)/system/*.sv)) \
+                 tests/$(b)/system/*.sv tests/$(b)/xstart/*.v)) \
                  $(FORMAL_PROPS))
 lint-format:
 	@bad=0; for f in $(FORMAT_FILES); do \
@@ -194,7 +199,7 @@ xstart:
 	@test -s $(PNR_RESULTS)/6_final.v || { echo "TEST FAILED: no routed netlist $(PNR_RESULTS)/6_final.v"; exit 1; }
 	rm -rf $(XS_BUILD) && mkdir -p $(XS_BUILD)
 	iverilog -gno-specify -o $(XS_BUILD)/sim -s tb_dcm_xstart $(STDCELL)/verilog/sg13g2_stdcell.v \
-	  $(STDCELL)/verilog/sg13g2_udp.v $(PNR_RESULTS)/6_final.v tests/ddr_cmd_monitor/netlist/tb_dcm_xstart.v \
+	  $(STDCELL)/verilog/sg13g2_udp.v $(PNR_RESULTS)/6_final.v tests/ddr_cmd_monitor/xstart/tb_dcm_xstart.v \
 	  > $(XS_BUILD)/build.log 2>&1 || { tail -n 20 $(XS_BUILD)/build.log; echo "TEST FAILED: build"; exit 1; }
 	timeout 600 vvp -n $(XS_BUILD)/sim > $(XS_BUILD)/run.log 2>&1; echo "exit=$$?" >> $(XS_BUILD)/run.log
 	@grep -E '^(xstart|TEST)|directed traffic|before the first edge|CHECK FAILED' $(XS_BUILD)/run.log

@@ -1,9 +1,9 @@
 #!/usr/bin/env bash
-# Builds and runs, for each block of $BLOCKS, the benches listed in
-# tests/cases/<block>/unit_tests.txt and top_tests.txt, in parallel, and prints
-# one "N passed, N failed" line. A failing run named in the README's
-# known-issues list is reported as known and does not fail the suite; any other
-# failure, crash, time-out or missing list does.
+# Builds and runs, for each block of $BLOCKS, the benches of tests/cases/<block>/
+# in parallel, then its X-start bench in Icarus, and prints one "N passed,
+# N failed" line. A failing run named in the README's known-issues list is
+# reported as known and does not fail the suite; any other failure, crash,
+# time-out or missing list does.
 set -uo pipefail
 export BUILD=${BUILD:-build} VERILATOR=${VERILATOR:-verilator}
 JOBS=${JOBS:-$(nproc)}
@@ -78,10 +78,28 @@ run_one() {
     echo "FAIL $name"
   fi
 }
-export -f checkers_of build_one run_one
+# One four-state run: "<block> <prefix>": the block's X-start bench on its RTL in
+# Icarus, every register starting unknown (Verilator is two-state and cannot show an X).
+xstart_one() {
+  local block=$1 prefix=$2 name=$1:xstart:rtl dir=$BUILD/$1/xstart
+  local bench=tests/$block/xstart/tb_${prefix}_xstart.v log="$BUILD/logs/run-$1_xstart_rtl.log"
+  mkdir -p "$dir"
+  if [ ! -s "$bench" ]; then
+    echo "no bench $bench" >"$log"
+  elif iverilog -g2005 -o "$dir/sim" -s "tb_${prefix}_xstart" -c "rtl/$block.f" "$bench" >"$log" 2>&1; then
+    timeout 300 vvp -n "$dir/sim" >>"$log" 2>&1
+    echo "exit=$?" >>"$log"
+  fi
+  if grep -q '^exit=0$' "$log" && grep -q '^TEST PASSED' "$log" && ! grep -q 'TEST FAILED' "$log"; then
+    echo "PASS $name"
+  else
+    echo "FAIL $name"
+  fi
+}
+export -f checkers_of build_one run_one xstart_one
 
-# Run names: "<block>:<bench>[_<overrides>]:<seed>", "<block>:top:<test>:<set>:<seed>"
-# and "<block>:system:<set>:<seed>".
+# Run names: "<block>:<bench>[_<overrides>]:<seed>", "<block>:top:<test>:<set>:<seed>",
+# "<block>:system:<set>:<seed>" and "<block>:xstart:rtl".
 builds=() runs=() missing=0
 for entry in $BLOCKS; do
   block=${entry%%:*} prefix=${entry#*:}
@@ -113,7 +131,10 @@ done
 
 # No line may end in a blank: xargs -L would join it with the next one.
 printf '%s\n' "${builds[@]}" | sort -u | xargs -P "$((JOBS / 2 > 0 ? JOBS / 2 : 1))" -L 1 bash -c 'build_one "$@"' _
-results=$(printf '%s\n' "${runs[@]}" | xargs -P "$JOBS" -L 1 bash -c 'run_one "$@"' _ | sort)
+results=$({
+  printf '%s\n' "${runs[@]}" | xargs -P "$JOBS" -L 1 bash -c 'run_one "$@"' _
+  for entry in $BLOCKS; do xstart_one "${entry%%:*}" "${entry#*:}"; done
+} | sort)
 echo "$results"
 
 known=$(sed -n '/^## Known issues/,/^## [^K]/p' README.md | grep -oP '^- `\K[^`]+' || true)

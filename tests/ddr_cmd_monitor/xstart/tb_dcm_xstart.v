@@ -1,11 +1,11 @@
-// X-start bench of the routed ddr_cmd_monitor netlist (default parameter set):
-// every flop starts unknown, rst_n is held low with defined pins, then directed
-// and seeded random command traffic runs while every control output, and every
-// report or capture field its flag qualifies, is checked for X or Z each cycle.
+// X-start bench of ddr_cmd_monitor at the default set, run on its RTL (make test)
+// and on its routed netlist (make xstart): every flop starts unknown, rst_n is
+// held low with defined pins, then directed and seeded random traffic runs while
+// every control output, and every field its flag qualifies, is checked for X or Z.
 `timescale 1ns / 1ps
 module tb_dcm_xstart;
   localparam CLK_HALF = 5;  // 10 ns, 100 MHz
-  localparam RESET_CYCLES = 4;
+  localparam RESET_CYCLES = 1;  // one edge, the shortest reset the specification allows
   localparam DIRECTED_CYCLES = 80;
   localparam RANDOM_CYCLES = 600;
   localparam RUN_CYCLES = RESET_CYCLES + DIRECTED_CYCLES + RANDOM_CYCLES;

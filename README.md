@@ -30,7 +30,8 @@ first closure.
 | `tests/<block>/unit/` | self-checking unit benches, one per unit |
 | `tests/<block>/top/` | class-based top-level bench `tb_<block>` (sources in `bench.f`): stimulus, independent reference model, scoreboard, coverage, tests |
 | `tests/ddr_frame_addr_seq/system/` | system bench: `ddr_cmd_monitor` driven from its pins, its report port on the sequence checker's tap |
-| `tests/ddr_cmd_monitor/netlist/` | pin wrapper for the netlist test and the X-start bench of the routed netlist |
+| `tests/<block>/xstart/` | four-state X-start bench `tb_<prefix>_xstart.v` (plain Verilog, Icarus): from unknown registers, every output checked for X or Z each cycle after a one-edge reset, on the RTL in `make test`; the monitor's also on its routed netlist |
+| `tests/ddr_cmd_monitor/netlist/` | pin wrapper for the netlist test |
 | `tests/cases/<block>/` | run lists `unit_tests.txt`, `top_tests.txt`, `system_tests.txt`; the monitor's `mutants.tsv` and `coverage_exclusions.txt` |
 | `tests/` | `run_tests.sh` (make test), `sim_flags.sh`, `coverage.sh`, `mutants.sh` |
 | `flow/<block>/` | OpenROAD flow settings `config.mk` and `constraint.sdc` of a block; `flow/report_summary.sh` reads the flow's reports |
@@ -39,12 +40,12 @@ first closure.
 ## Build and test
 
 Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys
-(yices, bitwuzla); for `make synth`, `make pnr`, `make netlist-test` and
-`make xstart` the OpenROAD flow scripts in `$FLOW_HOME` with IHP SG13G2 in
-`$PDK_ROOT`, and Icarus Verilog.
+(yices, bitwuzla), Icarus Verilog; for `make synth`, `make pnr`,
+`make netlist-test` and `make xstart` the OpenROAD flow scripts in
+`$FLOW_HOME` with IHP SG13G2 in `$PDK_ROOT`.
 
     make lint      # per block: Verilator -Wall and slang -Werror on RTL (both sets), checkers, every bench; Verible format check
-    make test      # every run of tests/cases/<block>/; prints "N passed, N failed"
+    make test      # every run of tests/cases/<block>/, then each block's X-start bench on its RTL in Icarus; prints "N passed, N failed"
     make elab      # Yosys read_slang at both sets: no latch, loop, undriven or multiply driven net
     make formal    # the monitor's SymbiYosys proofs (sva/formal/)
     make coverage  # the monitor's runs again with line and branch coverage: 90 % targets, every cover point hit
@@ -239,8 +240,14 @@ No test run fails on main today.
 
 - Verilator simulates two states, so the checkers' "no X after reset"
   properties and the scoreboards' `!==` comparisons cannot see an X in
-  simulation. For the monitor the four-state check is `make xstart` on the
-  routed netlist; the companion blocks have no four-state run yet.
+  simulation. The four-state checks are the X-start benches in Icarus: on
+  every block's RTL in `make test`, and for the monitor also on its routed
+  netlist (`make xstart`). An RTL `if` on an unknown takes its else branch, so
+  the RTL runs can miss an X that a gate-level run would show; the companion
+  blocks have no gate-level run. The X-start benches run the default set
+  only, check X and Z only (values are the scoreboards' job), and the
+  companions' benches show that each error class fires in their directed part,
+  not in their random part.
 - `make netlist-test` builds the netlist without the bound checkers (they bind
   to units that the flat netlist lacks) and runs one test at the default set;
   its pin wrapper repeats the top's port list and the names of the registers
