@@ -151,6 +151,12 @@ module dfs_status_checker #(
   ) && !(unplaced_evt && (claim != '0)))
   else $error("dfs_status: incompatible classes raised together");
 
+  // The specification: every status output is 0 in the cycle after an edge with rst_n low.
+  a_reset_values :
+  assert property (@(posedge clk) disable iff (!rst_n) !past_rst_n |-> (err_pulse == '0)
+      && (err_sticky == '0) && (counter_flat == '0) && !first_err_valid && (capture == '0))
+  else $error("dfs_status: a status output not 0 in the cycle after reset");
+
   a_pulse_is_last_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) past_rst_n |-> err_pulse == past_class_raised)
   else $error("dfs_status: err_pulse %b, classes raised %b", err_pulse, past_class_raised);
