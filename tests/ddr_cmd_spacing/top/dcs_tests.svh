@@ -902,7 +902,8 @@ class tst_cfg_apply_live extends dcs_test;
       gen.apply(tight);
       gen.cmd(K_RD, b);
       at = gen.k;
-      expect_eq("cfg_err not yet changed in the pulse cycle", 64'(watch.now.cfg_applied), 64'(1));
+      expect_eq("cfg_applied held across a live apply", 64'(watch.now.cfg_applied), 64'(1));
+      expect_eq("no cfg_err for a legal figure set", 64'(watch.now.cfg_err), 64'(0));
       gen.idle(6);
       expect_record("apply in the READ's cycle", m, 15'(1 << R_RCD), K_RD, b, 5, at);
       // Loose figure applied one cycle after the READ: still judged at 8.
@@ -974,6 +975,63 @@ class tst_age_saturation extends dcs_test;
     gen.idle(6);
     expect_no_record("RFC long after, saturated age", m);
     expect_eq("smallest RCD spacing", 64'(watch.min_of(R_RCD)), 64'(TB_AGE_MAX - 1));
+  endtask
+endclass
+
+// One command breaking several rules at once: its record carries every rule
+// broken and the spacing of the lowest, and the first-error capture names the
+// lowest rule, with that record's bank and spacing. RCD is per bank, CCD and
+// WTR are not, so a WRITE to another bank sets up CCD and WTR alone.
+class tst_first_err_lowest extends dcs_test;
+  function new(string n, dcs_vif_t v, int unsigned s);
+    super.new(n, v, s);
+  endfunction
+
+  task body();
+    int fig = 8;
+    dcs_cfg_t c = dcs_ctrl_stim::random_cfg(0, 0);
+    c.en = 0;
+    c.en[R_RCD] = 1;
+    c.en[R_CCD] = 1;
+    c.en[R_WTR] = 1;
+    c.fig[R_RCD] = fig;
+    c.fig[R_CCD] = fig;
+    c.fig[R_WTR] = fig;
+    for (int round = 0; round < 4; round++) begin
+      int     bank = rnd_bank();
+      int     write_bank = other_bank(bank);
+      // Rounds 0 and 2: the READ 5 after its bank's ACTIVATE breaks RCD too.
+      bit     with_rcd = (round % 2) == 0;
+      int     act_to_wr = with_rcd ? 3 : fig;
+      int     m;
+      longint at;
+      start(c);
+      // Every history known and far (AGE_MAX) after the device reset in start().
+      gen.cmd_then(K_ACT, bank, act_to_wr);
+      gen.cmd_then(K_WR, write_bank, 2);
+      m = mark();
+      gen.cmd(K_RD, bank);
+      at = gen.k;
+      gen.idle(6);
+      if (with_rcd) begin
+        expect_record("RCD, CCD and WTR broken", m, 15'((1 << R_RCD) | (1 << R_CCD) | (1 << R_WTR)),
+                      K_RD, bank, act_to_wr + 2, at);
+        expect_eq("first error: the lowest rule", 64'(watch.now.first_err_class), 64'(R_RCD));
+        expect_eq("first error: RCD's spacing", 64'(watch.now.first_err_spacing),
+                  64'(act_to_wr + 2));
+      end else begin
+        expect_record("CCD and WTR broken", m, 15'((1 << R_CCD) | (1 << R_WTR)), K_RD, bank, 2, at);
+        expect_eq("first error: the lowest rule", 64'(watch.now.first_err_class), 64'(R_CCD));
+        expect_eq("first error: CCD's spacing", 64'(watch.now.first_err_spacing), 64'(2));
+      end
+      expect_eq("first error valid", 64'(watch.now.first_err_valid), 64'(1));
+      expect_eq("first error: the READ's bank", 64'(watch.now.first_err_bank), 64'(bank));
+      expect_eq("first error: the READ's stamp", 64'(watch.now.first_err_ts),
+                64'(TB_TS_W'(at - gen.last_rst_k)));
+      expect_eq("CCD counted once", 64'(watch.count_of(R_CCD)), 64'(1));
+      expect_eq("WTR counted once", 64'(watch.count_of(R_WTR)), 64'(1));
+      expect_eq("RCD counted only when broken", 64'(watch.count_of(R_RCD)), 64'(with_rcd));
+    end
   endtask
 endclass
 
@@ -1090,6 +1148,187 @@ class tst_random extends dcs_test;
   endtask
 endclass
 
+// Disabled rules with a figure of 0 are never flagged: cfg_err is exactly the
+// enabled rules with a zero figure, apply after apply; a zero figure on a
+// disabled rule leaves the judged rules judged.
+class tst_cfg_zero_disabled extends dcs_test;
+  function new(string n, dcs_vif_t v, int unsigned s);
+    super.new(n, v, s);
+    need_cover.push_back("cfg_err");
+  endfunction
+
+  task body();
+    gen.monitor_reset(4);
+    gen.device_reset(2);
+    gen.idle(4);
+    for (int round = 0; round < 12; round++) begin
+      dcs_cfg_t c = dcs_ctrl_stim::random_cfg(0, 0);
+      bit [14:0] exp_err = 0;
+      int judged_rule = int'(dcs_ctrl_stim::rnd(TB_RULES));
+      int off_zero = (judged_rule + 1 + int'(dcs_ctrl_stim::rnd(TB_RULES - 1))) % TB_RULES;
+      int m, kind, bank;
+      longint at;
+      // Random enables, half the figures 0; one rule disabled with a figure of 0
+      // in every round. Every rule but judged_rule that keeps a figure has 1,
+      // which the pair below meets.
+      for (int r = 0; r < TB_RULES; r++) begin
+        c.en[r]  = dcs_ctrl_stim::rnd(2) != 0;
+        c.fig[r] = dcs_ctrl_stim::rnd(2) != 0 ? 0 : 1;
+      end
+      c.en[off_zero] = 0;
+      c.fig[off_zero] = 0;
+      c.en[judged_rule] = 1;
+      c.fig[judged_rule] = 12;
+      for (int r = 0; r < TB_RULES; r++) exp_err[r] = c.en[r] && c.fig[r] == 0;
+      gen.apply(c);
+      gen.idle(2);
+      sync();
+      expect_eq($sformatf("round %0d cfg_err: enabled rules with a zero figure", round),
+                64'(watch.now.cfg_err), 64'(exp_err));
+      gen.idle(40);
+      gen.clear();
+      gen.idle(3);
+      m = mark();
+      pair(judged_rule, 11, kind, bank, at);
+      gen.idle(6);
+      expect_record($sformatf("round %0d: %s still judged", round, dcs_rule_name(judged_rule)), m,
+                    15'(1 << judged_rule), kind, bank, 11, at);
+      expect_eq($sformatf("round %0d cfg_err unchanged without an apply", round),
+                64'(watch.now.cfg_err), 64'(exp_err));
+      gen.idle(30);
+    end
+  endtask
+endclass
+
+// rst_n wins over cfg_apply and clear_sticky at the same edge: an apply in a
+// cycle with rst_n low, the last one included, is not taken, so after the
+// release nothing is judged and cfg_applied and cfg_err stay 0 until the next
+// apply.
+class tst_reset_wins_apply extends dcs_test;
+  function new(string n, dcs_vif_t v, int unsigned s);
+    super.new(n, v, s);
+  endfunction
+
+  task body();
+    dcs_cfg_t c = only_rule(R_RCD, 10);
+    int m, kind, bank;
+    longint at;
+    // A zero figure on an enabled rule: cfg_err would show a taken apply.
+    c.en[R_MRD]  = 1;
+    c.fig[R_MRD] = 0;
+    start(c);
+    for (int round = 0; round < 4; round++) begin
+      int lead = int'(dcs_ctrl_stim::rnd(3));
+      // A violation before the reset, so that status has something to lose.
+      gen.idle(12);
+      m = mark();
+      pair(R_RCD, 9, kind, bank, at);
+      gen.idle(6);
+      expect_record($sformatf("round %0d: judged before the reset", round), m, 15'(1 << R_RCD),
+                    kind, bank, 9, at);
+      // Monitor reset; the apply and a clear in its last cycle (rounds 0, 1) or
+      // in an earlier one (rounds 2, 3).
+      gen.begin_mon_reset();
+      gen.idle(1 + lead);
+      gen.apply(c);
+      gen.clear();
+      if (round < 2) begin
+        gen.idle(1);
+        gen.end_mon_reset();
+      end else begin
+        gen.idle(1);
+        gen.idle(1 + lead);
+        gen.end_mon_reset();
+      end
+      gen.idle(1);
+      sync();
+      expect_eq($sformatf("round %0d: cfg_applied after the release", round),
+                64'(watch.now.cfg_applied), 64'(0));
+      expect_eq($sformatf("round %0d: cfg_err after the release", round), 64'(watch.now.cfg_err),
+                64'(0));
+      // Nothing judged before the first apply after the reset.
+      gen.idle(4);
+      m = mark();
+      pair(R_RCD, 1, kind, bank, at);
+      gen.idle(6);
+      expect_no_record($sformatf("round %0d: nothing judged before an apply", round), m);
+      expect_eq($sformatf("round %0d: no error class raised", round), 64'(watch.now.err_sticky),
+                64'(0));
+      // The next apply is taken: the same pair is judged.
+      gen.apply(c);
+      gen.idle(2);
+      sync();
+      expect_eq($sformatf("round %0d: cfg_applied after an apply", round),
+                64'(watch.now.cfg_applied), 64'(1));
+      expect_eq($sformatf("round %0d: cfg_err after an apply", round), 64'(watch.now.cfg_err),
+                64'(1 << R_MRD));
+      gen.idle(12);
+      m = mark();
+      pair(R_RCD, 1, kind, bank, at);
+      gen.idle(6);
+      expect_record($sformatf("round %0d: judged after the apply", round), m, 15'(1 << R_RCD), kind,
+                    bank, 1, at);
+    end
+  endtask
+endclass
+
+// Every counter stops at 2**CNT_W-1 and the time stamp wraps: more than
+// 2**CNT_W commands in a row each break RFC against a REFRESH in the last
+// 64 cycles, under back-pressure so every record after the FIFO fills is
+// dropped; then, past the stamp's wrap, a drained FIFO shows a record whose
+// stamp is the pin cycle modulo 2**TS_W.
+class tst_count_saturation extends dcs_test;
+  function new(string n, dcs_vif_t v, int unsigned s);
+    super.new(n, v, s);
+    watchdog_cycles = 4 * (1 << TB_CNT_W);
+    need_cover.push_back("OVERFLOW pulse");
+  endfunction
+
+  task body();
+    longint cnt_max = (longint'(1) << TB_CNT_W) - 1;
+    dcs_cfg_t c = only_rule(R_RFC, TB_AGE_MAX);
+    int kinds[6] = '{K_ACT, K_RD, K_WR, K_PRE, K_MRW, K_RSVD};
+    longint burst = (longint'(1) << TB_CNT_W) + 32;
+    int m;
+    longint at;
+    start(c);
+    gen.ready_pct = 0;
+    // Command 0 is a REFRESH against the device reset (long ago, met); every
+    // later one comes within 64 cycles of a REFRESH and breaks RFC.
+    for (longint i = 0; i < burst; i++)
+      gen.cmd(i % 64 == 0 ? K_REF : kinds[dcs_ctrl_stim::rnd(6)], rnd_bank());
+    gen.idle(6);
+    expect_eq("cmd_count saturated", 64'(watch.now.cmd_count), 64'(cnt_max));
+    expect_eq("RFC counter saturated", 64'(watch.count_of(R_RFC)), 64'(cnt_max));
+    expect_eq("OVERFLOW counter saturated", 64'(watch.count_of(CLASS_OVERFLOW_TB)), 64'(cnt_max));
+    expect_eq("sticky flags", 64'(watch.now.err_sticky),
+              64'((1 << R_RFC) | (1 << CLASS_OVERFLOW_TB)));
+    expect_eq("FIFO full", 64'(watch.now.viol_occupancy), 64'(TB_VIOL_DEPTH));
+    // Saturated counters hold while more events come.
+    gen.cmd(K_REF, 0);
+    gen.cmd(K_ACT, 1);
+    gen.idle(6);
+    expect_eq("cmd_count holds at saturation", 64'(watch.now.cmd_count), 64'(cnt_max));
+    expect_eq("RFC counter holds at saturation", 64'(watch.count_of(R_RFC)), 64'(cnt_max));
+    // Drain, clear, and one violation past the stamp's wrap.
+    gen.ready_pct = 100;
+    gen.idle(TB_VIOL_DEPTH + 4);
+    gen.clear();
+    gen.idle(TB_AGE_MAX + 4);
+    gen.cmd_then(K_REF, 0, 3);
+    m = mark();
+    gen.cmd(K_RD, 2);
+    at = gen.k;
+    gen.idle(6);
+    expect_true("the stamp has wrapped", at - gen.last_rst_k > (longint'(1) << TB_TS_W));
+    expect_record("record past the stamp's wrap", m, 15'(1 << R_RFC), K_RD, 2, 3, at);
+    expect_eq("first error stamp past the wrap", 64'(watch.now.first_err_ts),
+              64'(TB_TS_W'(at - gen.last_rst_k)));
+    expect_eq("counter after the clear", 64'(watch.count_of(R_RFC)), 64'(1));
+    expect_eq("cmd_count after the clear", 64'(watch.now.cmd_count), 64'(2));
+  endtask
+endclass
+
 function automatic dcs_test dcs_make_test(string name, dcs_vif_t vif, int unsigned seed);
   tst_random t;
   case (name)
@@ -1135,6 +1374,22 @@ function automatic dcs_test dcs_make_test(string name, dcs_vif_t vif, int unsign
     end
     "rate_latency": begin
       tst_rate_latency x = new(name, vif, seed);
+      return x;
+    end
+    "first_err_lowest": begin
+      tst_first_err_lowest x = new(name, vif, seed);
+      return x;
+    end
+    "cfg_zero_disabled": begin
+      tst_cfg_zero_disabled x = new(name, vif, seed);
+      return x;
+    end
+    "reset_wins_apply": begin
+      tst_reset_wins_apply x = new(name, vif, seed);
+      return x;
+    end
+    "count_saturation": begin
+      tst_count_saturation x = new(name, vif, seed);
       return x;
     end
     "random_legal": begin
