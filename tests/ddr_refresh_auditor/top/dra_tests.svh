@@ -1306,6 +1306,151 @@ class tst_saturation extends dra_test;
   endtask
 endclass
 
+// Rescales at an apply that land beyond the new limits: a greatest debt below
+// the new pull-in limit and a least debt above the new postponement limit are
+// clamped to them ("Rescale at an apply"); a worst debt rescaled below the
+// range of a debt value saturates at -33 ("Worst debt").
+class tst_rescale_corners extends dra_test;
+  function new(string test_name, dra_vif_t test_vif, int unsigned test_seed);
+    super.new(test_name, test_vif, test_seed);
+  endfunction
+
+  // The service started by a REFRESH, then `count` REFRESHes, none on a tick
+  // but the first (T is long); returns the pin cycle of the start.
+  task pull_in(dra_setting_t s, int count, output longint start_pin);
+    exact_start(s);
+    start_pin = gen.last_pin + 1;
+    repeat (count + 1) gen.refresh();
+  endtask
+
+  task body();
+    longint s_pin;
+    longint a;
+    // Greatest debt below the new pull-in limit. 1x, T = 64, P = 0, I = 8:
+    // the REFRESH start leaves (-1, 0), the REFRESH on the first tick keeps it,
+    // eight more reach (-8, -8). The apply of limits 2/2 after a NOP takes
+    // D in [-9, -8] to (-2, -2), clamped at both ends; its tick (-1, -1).
+    pull_in(dra_ctrl::setting(0, 64, 0, 8), 9, s_pin);
+    gen.idle(1);
+    a = gen.last_pin + 1;
+    gen.arm_apply(dra_ctrl::setting(0, 64, 2, 2));
+    gen.idle(1);
+    gen.idle(2);
+    settle();
+    expect_bounds("pull-in: started by a REFRESH", s_pin, -1, 0);
+    expect_bounds("pull-in: at the limit -8", a - 2, -8, -8);
+    begin
+      dra_out_t o = in_cycle(a + 1);
+      expect_eq("hi below the new pull-in limit: lo", sgn(o.debt_lo), -2);
+      expect_eq("hi below the new pull-in limit: hi", sgn(o.debt_hi), -2);
+      expect_bits("hi below the new pull-in limit: exact", 64'(o.debt_exact), 64'(1));
+    end
+    expect_bounds("pull-in: first tick on the new timer", a, -1, -1);
+    // Least debt above the new postponement limit. 1x, T = 4, P = 8, I = 0:
+    // the REFRESH start leaves (0, 0), eight ticks (8, 8), the ninth in the S1
+    // cycle of the apply edge (9, 9): D in [8, 9], clamped to (2, 2) by the
+    // limits 2/2; its tick (3, 3), the next OVERDUE.
+    exact_start(dra_ctrl::setting(0, 4, 8, 0));
+    s_pin = gen.last_pin + 1;
+    gen.refresh();
+    gen.idle(8 * 4 + 1);
+    a = gen.last_pin + 1;
+    gen.arm_apply(dra_ctrl::setting(0, 4, 2, 2));
+    gen.idle(1);
+    gen.idle(5);
+    settle();
+    expect_bounds("postponed: started by a REFRESH", s_pin, 0, 0);
+    expect_bounds("postponed: eight ticks", a - 2, 8, 8);
+    begin
+      dra_out_t o = in_cycle(a + 1);
+      expect_eq("lo above the new postponement limit: lo", sgn(o.debt_lo), 2);
+      expect_eq("lo above the new postponement limit: hi", sgn(o.debt_hi), 2);
+    end
+    expect_bounds("postponed: first tick on the new timer", a, 3, 3);
+    begin
+      longint at[$] = '{a + 4};
+      expect_pulses("postponed: OVERDUE at the second tick", RM_OVERDUE, a - 2, a + 5, at);
+    end
+    // Worst debt saturated at the bottom. 2x, T = 100, P = 0, I = 16: the
+    // start, the REFRESH on the first tick and sixteen more leave (-16, -16);
+    // the next REFRESH is EXCESS with lo_raw -17. A clear and an apply to 4x (I' = 32) at the edge that
+    // ends its S1 cycle: the worst debt is that lo_raw, -17, doubled to -34 and
+    // saturated to -33; the bounds (-17, -16) doubled and clamped, (-32, -32).
+    pull_in(dra_ctrl::setting(1, 200, 0, 8), 17, s_pin);
+    a = gen.last_pin + 1;
+    gen.refresh();
+    gen.arm_clear();
+    gen.arm_apply(dra_ctrl::setting(2, 200, 0, 8));
+    gen.idle(1);
+    gen.idle(2);
+    settle();
+    expect_bounds("2x: at the limit -16", a - 1, -16, -16);
+    begin
+      dra_out_t o = in_cycle(a + 2);
+      expect_bits("2x: EXCESS one beyond", 64'(o.err_pulse), 64'(4'b0010));
+      expect_eq("worst debt -17 in 2x to 4x: saturated", sgn(o.worst_debt), -33);
+      expect_eq("2x to 4x: lo clamped", sgn(o.debt_lo), -32);
+      expect_eq("2x to 4x: hi", sgn(o.debt_hi), -32);
+      expect_bits("clear with the EXCESS: sticky", 64'(o.err_sticky), 64'(4'b0010));
+      expect_eq("clear with the EXCESS: excess_count", longint'(o.excess_count), 1);
+      expect_eq("clear with the EXCESS: first_err_class", longint'(o.first_err_class), RM_EXCESS);
+      expect_eq("clear with the EXCESS: first_err_lo", sgn(o.first_err_lo), -17);
+      expect_eq("clear with the EXCESS: first_err_hi", sgn(o.first_err_hi), -17);
+      expect_eq("clear with the EXCESS: first_err_ts", longint'(o.first_err_ts), stamp_of_pin(a));
+    end
+  endtask
+endclass
+
+// The start of service while the debt is not tracked: a device reset before
+// any apply, then an ACTIVATE (or a REFRESH) ends the wait ("Start of
+// service": waiting follows the device whether or not the debt is tracked),
+// so the first valid apply after it takes the full range, not (0, 0).
+class tst_service_before_apply extends dra_test;
+  function new(string test_name, dra_vif_t test_vif, int unsigned test_seed);
+    super.new(test_name, test_vif, test_seed);
+    start_setting = dra_ctrl::setting(0, 12, 3, 5);
+  endfunction
+
+  task one_start(string what, int kind);
+    longint s_pin;
+    longint a;
+    gen.mon_reset(2);
+    gen.dev_reset(2);
+    gen.idle(3);
+    s_pin = gen.last_pin + 1;
+    if (kind == RM_K_ACTIVATE) begin
+      gen.act(1);
+      gen.pre(1);
+    end else begin
+      gen.refresh();
+      gen.idle(1);
+    end
+    gen.idle(2);
+    a = gen.last_pin + 1;
+    gen.apply(start_setting);
+    gen.idle(2);
+    settle();
+    begin
+      dra_out_t o = after_pin(s_pin - 1);
+      expect_bits({what, ": waiting before the start"}, 64'(o.debt_waiting), 64'(1));
+      expect_bits({what, ": not tracked before the start"}, 64'(o.debt_valid), 64'(0));
+      o = after_pin(s_pin);
+      expect_bits({what, ": the wait ends while not tracked"}, 64'(o.debt_waiting), 64'(0));
+      o = in_cycle(a + 1);
+      expect_bits({what, ": first apply: tracked"}, 64'(o.debt_valid), 64'(1));
+      expect_bits({what, ": first apply: not waiting"}, 64'(o.debt_waiting), 64'(0));
+      expect_eq({what, ": first apply: full range lo"}, sgn(o.debt_lo), -5);
+      expect_eq({what, ": first apply: full range hi"}, sgn(o.debt_hi), 3);
+    end
+    expect_bounds({what, ": first tick after the apply"}, a, -4, 4);
+  endtask
+
+  task body();
+    one_start("ACTIVATE", RM_K_ACTIVATE);
+    one_start("REFRESH", RM_K_REFRESH);
+  endtask
+endclass
+
 function automatic dra_test dra_make_test(string name, dra_vif_t vif, int unsigned seed);
   case (name)
     "postpone_limit": begin
@@ -1366,6 +1511,14 @@ function automatic dra_test dra_make_test(string name, dra_vif_t vif, int unsign
     end
     "saturation": begin
       tst_saturation t = new(name, vif, seed);
+      return t;
+    end
+    "rescale_corners": begin
+      tst_rescale_corners t = new(name, vif, seed);
+      return t;
+    end
+    "service_before_apply": begin
+      tst_service_before_apply t = new(name, vif, seed);
       return t;
     end
     default: return null;
