@@ -1058,6 +1058,157 @@ class tst_rate_latency extends dfs_test;
   endtask
 endclass
 
+// Every counter at saturation: a region of one burst where each transfer is
+// a wrap and has the wrong burst length, one transfer per cycle, 2**CNT_W + 2
+// of them. The frame count, the BURST count, txn_count and claimed_count
+// climb by one per transfer and stop at 2**CNT_W-1, never wrapping.
+class tst_counter_saturation extends dfs_test;
+  function new(string test_name, dfs_vif_t test_vif, int unsigned test_seed);
+    super.new(test_name, test_vif, test_seed);
+    watchdog_cycles = 300000;
+  endfunction
+
+  // After k transfers a saturating count reads k, held at the maximum.
+  static function longint sat(longint k);
+    return (k > TB_CNT_MAX) ? TB_CNT_MAX : k;
+  endfunction
+
+  // The four counters the train moves, as shown in cycle c, after k transfers.
+  function void expect_counts(string what, longint c, longint k);
+    dfs_outs_t o = at(c);
+    expect_eq({what, ": frames"}, frames_of(c, 0), 64'(sat(k)));
+    expect_eq({what, ": BURST count"}, 64'(o.class_count[TB_C_BURST]), 64'(sat(k)));
+    expect_eq({what, ": txn_count"}, 64'(o.txn_count), 64'(sat(k)));
+    expect_eq({what, ": claimed_count"}, 64'(o.claimed_count), 64'(sat(k)));
+  endfunction
+
+  task body();
+    // Stream 0: code 1 (2 beats), a frame of one burst.
+    dfs_cfg_t c = one_stream_cfg(1, 1, 1'($urandom));
+    dfs_txn_t t;
+    longint a, n, first, last;
+    longint total = TB_CNT_MAX + 3;
+    start(c, a);
+    drv.idle(3);
+    // 4 beats at the base: BURST (the anchor included), and the step runs
+    // past the end, so every transfer wraps back to the base.
+    t = at_addr(0, c.base[0]);
+    t.code = 2;
+    t.burst_flag = TB_RES_KNOWN;
+    first = drv.now();
+    for (longint i = 0; i < total; i++) begin
+      drv.set_txn(t);
+      last = drv.now();
+      drv.tick();
+    end
+    drv.idle(5);
+    n = drv.now() - 1;
+    // Transfer i (from 0) is on the pins in cycle first+i and shows in cycle
+    // first+i+3 with i+1 transfers counted.
+    expect_counts("after the first transfer", first + 3, 1);
+    expect_counts("one below the maximum", first + TB_CNT_MAX + 1, TB_CNT_MAX - 1);
+    expect_counts("at the maximum", first + TB_CNT_MAX + 2, TB_CNT_MAX);
+    expect_counts("one transfer past the maximum", first + TB_CNT_MAX + 3, TB_CNT_MAX + 1);
+    expect_counts("after the last transfer", last + 3, total);
+    expect_counts("at the end", n, total);
+    expect_eq("a BURST pulse in every judging cycle", 64'(pulses(TB_C_BURST, first + 3, last + 3)),
+              64'(total));
+    expect_eq("position known", 64'(known_of(n, 0)), 1);
+    expect_eq("position at the base", expect_of(n, 0), 64'(c.base[0]));
+    expect_eq("BURST only", 64'(at(n).err_sticky), 6'b010000);
+  endtask
+endclass
+
+// The edges of the address space: a region based at address 0 and one ending
+// exactly at 2**ADDR_W are legal (C4 fails only past it); an abandoned transfer
+// at address 0 before any anchor leaves the position unknown; walks through
+// both regions wrap, at the top where the next address needs ADDR_W+1 bits;
+// the top region moved one beat up is refused.
+class tst_address_space_edges extends dfs_test;
+  function new(string test_name, dfs_vif_t test_vif, int unsigned test_seed);
+    super.new(test_name, test_vif, test_seed);
+  endfunction
+
+  task body();
+    dfs_cfg_t c = dfs_ctrl::random_cfg(1'($urandom));
+    dfs_cfg_t up;
+    dfs_txn_t t;
+    longint a, a2, n, nu, nw0, nw1, nj, nr;
+    longint top = TB_ADDR_SPACE - 32;
+    for (int s = 2; s < TB_STREAMS; s++) c.enable[s] = 0;
+    // Stream 0 writes 4 bursts of 4 beats from address 0; stream 1 reads 4
+    // bursts of 8 beats up to the top of the address space.
+    c.dir[0] = TB_WRITE;
+    c.code[0] = 2;
+    c.frame_len[0] = 16;
+    c.base[0] = 0;
+    c.dir[1] = TB_READ;
+    c.code[1] = 3;
+    c.frame_len[1] = 32;
+    c.base[1] = top;
+    start(c, a);
+    drv.idle(3);
+    expect_pulse("both regions legal", a + 2, 6'b000000);
+    expect_eq("both streams active", 64'(at(a + 2).stream_active), 64'(2'b11));
+    expect_eq("no stream refused", 64'(at(a + 2).stream_cfg_err), 0);
+    // Stream 0: a hole at address 0 before any anchor.
+    t = at_addr(0, 0);
+    t.outcome = TB_ABANDONED;
+    send(t, nu);
+    // Stream 0 in order: 0, 4, 8, 12, the last wraps to 0.
+    for (int i = 0; i < 4; i++) send(ctrl.in_order(0), nw0);
+    // Stream 1 in order: top, +8, +16, +24, the last wraps (next 2**ADDR_W).
+    for (int i = 0; i < 4; i++) send(ctrl.in_order(1), nw1);
+    send(ctrl.in_order(1), n);  // top, expected top+8 after it
+    // The last beat of the address space: JUMP, and the step wraps.
+    t = at_addr(1, TB_ADDR_SPACE - 1);
+    send(t, nj);
+    ctrl.place(1, top);
+    send(ctrl.in_order(1), n);  // top, in order after the wrap
+    drv.idle(5);
+    expect_pulse("hole at address 0", nu + 3, 6'b001000);
+    expect_eq("no anchor by the hole at address 0", 64'(known_of(nu + 3, 0)), 0);
+    expect_eq("expected address 0 while unknown", expect_of(nu + 3, 0), 0);
+    expect_eq("stream 0 anchored at 0", 64'(known_of(nu + 4, 0)), 1);
+    expect_eq("stream 0 next after the anchor", expect_of(nu + 4, 0), 4);
+    expect_eq("stream 0 no frame before its wrap", frames_of(nw0 + 2, 0), 0);
+    expect_eq("stream 0 one frame at its wrap", frames_of(nw0 + 3, 0), 1);
+    expect_eq("stream 0 back at address 0", expect_of(nw0 + 3, 0), 0);
+    expect_eq("stream 0 known at address 0", 64'(known_of(nw0 + 3, 0)), 1);
+    expect_eq("stream 1 before its wrap", expect_of(nw1 + 2, 1), 64'(top + 24));
+    expect_eq("stream 1 no frame before its wrap", frames_of(nw1 + 2, 1), 0);
+    expect_eq("stream 1 one frame at the top", frames_of(nw1 + 3, 1), 1);
+    expect_eq("stream 1 back at its base", expect_of(nw1 + 3, 1), 64'(top));
+    expect_pulse("jump to the last beat", nj + 3, 6'b000010);
+    expect_eq("the last beat's step wraps", expect_of(nj + 3, 1), 64'(top));
+    expect_eq("a second frame at the top", frames_of(nj + 3, 1), 2);
+    expect_eq("error address the last beat", err_addr_of(nj + 3, 1), 64'(TB_ADDR_SPACE - 1));
+    n = drv.now() - 1;
+    expect_eq("in order after the wrap", expect_of(n, 1), 64'(top + 8));
+    expect_eq("LOST and JUMP only", 64'(at(n).err_sticky), 6'b001010);
+    expect_eq("one LOST", 64'(count_of(n, TB_C_LOST)), 1);
+    expect_eq("one JUMP", 64'(count_of(n, TB_C_JUMP)), 1);
+    expect_eq("claimed: the hole, 4 of stream 0, 7 of stream 1", 64'(at(n).claimed_count), 12);
+    expect_eq("first error: the hole", 64'(at(n).first_err_class), TB_C_LOST);
+    expect_eq("first error at address 0", 64'(at(n).first_err_addr), 0);
+    expect_eq("first error stream 0", 64'(at(n).first_err_stream), 0);
+    // One beat higher the top region runs past the address space: C4.
+    up = c;
+    up.base[1] = top + 1;
+    apply(up, a2);
+    ctrl.start(up);
+    drv.idle(3);
+    t = at_addr(1, top + 8);
+    send(t, nr);
+    drv.idle(4);
+    expect_pulse("top region one beat past: CONFIG", a2 + 2, 6'b000001);
+    expect_eq("stream 1 refused", 64'(at(a2 + 2).stream_cfg_err), 64'(2'b10));
+    expect_eq("stream 0 still active", 64'(at(a2 + 2).stream_active), 64'(2'b01));
+    expect_eq("nothing claimed in the refused region", 64'(at(nr + 3).claimed_count), 12);
+    expect_pulse("the refused stream judges nothing", nr + 3, 6'b000000);
+  endtask
+endclass
+
 function automatic dfs_test dfs_make_test(string name, dfs_vif_t vif, int unsigned seed);
   case (name)
     "clean_frames": begin
@@ -1106,6 +1257,14 @@ function automatic dfs_test dfs_make_test(string name, dfs_vif_t vif, int unsign
     end
     "rate_latency": begin
       tst_rate_latency t = new(name, vif, seed);
+      return t;
+    end
+    "counter_saturation": begin
+      tst_counter_saturation t = new(name, vif, seed);
+      return t;
+    end
+    "address_space_edges": begin
+      tst_address_space_edges t = new(name, vif, seed);
       return t;
     end
     default: return null;
