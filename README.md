@@ -155,12 +155,16 @@ sticky. Per rule the smallest spacing since the last clear. Parameters
 `BANKS=16, ROW_W=16, TS_W=16, CNT_W=16, FIG_W=8, VIOL_DEPTH=4`; small set
 `BANKS=8, VIOL_DEPTH=2`.
 
-Tests: 21 unit runs (seven units, two seeds and a smaller set each) and 33
+Tests: 21 unit runs (seven units, two seeds and a smaller set each) and 41
 top-level runs: `rule_edges` (every rule broken by one cycle and met at its
 figure), `rule_disabled`, `faw_window`, `prea_all_banks`, `late_attach`,
 `dev_reset_xpr`, `fifo_overflow` (under back-pressure), `clear_same_cycle`,
 `cfg_apply_live`, `age_saturation`, `rate_latency`, `random_legal` (zero
-violations), `random_inject`, `random_attach`, at both sets. The reference
+violations), `random_inject`, `random_attach`, `cfg_zero_disabled` (a zero
+figure is a CONFIG error only on an enabled rule), `reset_wins_apply`,
+`count_saturation` (every counter to its maximum at 16 bits, the stamp past
+its wrap), `first_err_lowest` (one command breaking several rules), at both
+sets. The reference
 model keeps each bank's history as cycle numbers in an associative array and
 judges by subtraction, a different route from the design's ages.
 
@@ -182,13 +186,14 @@ REFRESH or ACTIVATE starts the service. Pins to error pulse: 2 cycles.
 Parameters `BANKS=16, ROW_W=16, INTERVAL_W=16, DEBT_W=7, TS_W=16, CNT_W=16`;
 small set `BANKS=4, INTERVAL_W=14, TS_W=8, CNT_W=4`.
 
-Tests: 20 unit runs (six units) and 42 top-level runs: `postpone_limit`,
+Tests: 20 unit runs (six units) and 46 top-level runs: `postpone_limit`,
 `pullin_limit` (each exactly at the limit and one beyond), `fgr_modes`,
 `refresh_bank_open`, `refresh_banks_unknown`, `late_attach_narrowing` (the
 specification's worked example cycle by cycle), `device_reset_exact`,
 `mode_change`, `invalid_settings`, `clear_in_violation`, `legal_random` (zero
 errors), `injected_random`, `reset_in_operation`, `rate_latency`,
-`saturation`. The reference model keeps the set of every debt value
+`saturation`, `rescale_corners` (an apply's clamps on both sides, the
+worst-debt floor), `service_before_apply`. The reference model keeps the set of every debt value
 consistent with the pins and takes its least and greatest member each cycle;
 a controller model keeps its own debt and timer phase, and a watcher checks
 that the controller's true debt lies inside the published bounds.
@@ -208,11 +213,12 @@ stages: a transfer on the tap shows its error pulse 3 cycles later.
 Parameters `STREAMS=4, BANKS=16, ROW_W=16, COL_W=10, TS_W=16, CNT_W=16`; small
 set `STREAMS=2, BANKS=8`.
 
-Tests: 16 unit runs (five units), 29 top-level runs (`clean_frames` on four
+Tests: 16 unit runs (five units), 33 top-level runs (`clean_frames` on four
 interleaved streams with both maps, `skip_repeat_back`, `early_restart`,
 `abandoned_write`, `wrong_burst`, `unknown_rows`, `overlap_regions`,
 `late_attach`, `apply_mid_run`, `clear_same_cycle`, `random_faults`,
-`rate_latency`) and 3 system runs: `ddr_cmd_monitor` driven from its command
+`rate_latency`, `counter_saturation` at 16 bits, `address_space_edges`) and 3
+system runs: `ddr_cmd_monitor` driven from its command
 pins with its report port on the tap, two frames written and two read, one
 write whose data never comes abandoned by the monitor and seen here as LOST.
 
@@ -289,8 +295,23 @@ No test run fails on main today.
   from "a pair 255 or more cycles apart"; bank state is not tracked, so a
   PRECHARGE to a closed bank is judged like any other; the pipeline stage after
   the compare was added by design, not because synthesis needed it.
-- Counter saturation at the default 16-bit width is reached only in unit
-  benches (with `CNT_W=4`) and at the small sets, not in default top-level runs.
+- Counter saturation at the default 16-bit width: reached at top level by
+  `count_saturation` (spacing) and `counter_saturation` (frame-address);
+  for the refresh auditor only `refresh_count` and `excess_count` saturate
+  at top level (`saturation`), the others in its unit bench with `CNT_W=4`
+  and at its small set; for the monitor only in its unit benches (`CNT_W=4`).
+- Companion blocks before their first closure: no coverage, formal or
+  mutation run. Their benches print their cover points but a missed point
+  fails no run. Twelve faults planted by hand per companion, on copies outside
+  the repository (not the requirements' drawn table), were each caught by
+  `make test` once the tests named above were added; in most the bench's
+  scoreboard fails as well as a bound checker. The spacing checkers rebuild
+  some of the design's own expressions, so the independent check there is the
+  scoreboard's model; the frame-address configuration checker checks that an
+  active stream is legal, not that a legal stream is made active (the
+  scoreboard checks both). Some unit benches exit 0 after printing
+  `TEST FAILED`; the runner judges a run by its printed verdict as well as its
+  exit code, so such a run still fails.
 - Unit benches repeat their check bookkeeping (expect functions, the cycle
   engine, the watchdog) bench by bench; each keeps its own encodings on
   purpose, for independence from the design and from each other.
