@@ -59,8 +59,9 @@ Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys
 default. The test command is `make test`. CI runs `bash .ci/run`, which checks
 the tools and runs `make lint`, `make test`, `make elab`, `make formal`,
 `make coverage` and `make mutants` from a clean `build/`; on a clean clone
-with an empty `HOME` it passed in 24 minutes on 8 cores (226 runs of
-`make test`, all passed).
+with an empty `HOME` it passed in 26 minutes on 8 cores with a layout
+running beside it (246 runs of `make test`, all passed; `build/` peaked at
+about 1 GB, since each build keeps only its executable).
 
 Every simulation is built with `--x-assign unique --x-initial unique` and run
 with `+verilator+rand+reset+2` and a fixed seed, with all checkers bound and
