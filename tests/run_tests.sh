@@ -56,6 +56,14 @@ build_one() {
     rm -f "$BUILD/$dir/V$top"
   fi
 }
+# A run passes only when it exited 0 and printed TEST PASSED and no TEST FAILED.
+verdict() {
+  if grep -q '^exit=0$' "$2" && grep -q '^TEST PASSED' "$2" && ! grep -q 'TEST FAILED' "$2"; then
+    echo "PASS $1"
+  else
+    echo "FAIL $1"
+  fi
+}
 # One run: "<name> <dir> <top> <seed> <plusargs...>"; a run has 300 s.
 run_one() {
   local name=$1 dir=$2 top=$3 seed=$4
@@ -72,11 +80,7 @@ run_one() {
       "+verilator+coverage+file+$cov" "+seed=$seed" "$@") >"$log" 2>&1
     echo "exit=$?" >>"$log"
   fi
-  if grep -q '^exit=0$' "$log" && grep -q '^TEST PASSED' "$log" && ! grep -q 'TEST FAILED' "$log"; then
-    echo "PASS $name"
-  else
-    echo "FAIL $name"
-  fi
+  verdict "$name" "$log"
 }
 # One four-state run: "<block> <prefix>": the block's X-start bench on its RTL in
 # Icarus, every register starting unknown (Verilator is two-state and cannot show an X).
@@ -90,13 +94,9 @@ xstart_one() {
     timeout 300 vvp -n "$dir/sim" >>"$log" 2>&1
     echo "exit=$?" >>"$log"
   fi
-  if grep -q '^exit=0$' "$log" && grep -q '^TEST PASSED' "$log" && ! grep -q 'TEST FAILED' "$log"; then
-    echo "PASS $name"
-  else
-    echo "FAIL $name"
-  fi
+  verdict "$name" "$log"
 }
-export -f checkers_of build_one run_one xstart_one
+export -f checkers_of build_one verdict run_one xstart_one
 
 # Run names: "<block>:<bench>[_<overrides>]:<seed>", "<block>:top:<test>:<set>:<seed>",
 # "<block>:system:<set>:<seed>" and "<block>:xstart:rtl".
