@@ -102,8 +102,10 @@ What was run for the release, on main unless said otherwise:
   word and never shows a reserved burst code unless the mode is UNKNOWN (which
   is why the pending queue has no guard for one).
 - `make pnr` (stock OpenROAD flow, `flow/ddr_cmd_monitor/`), on a clone of
-  main at the commit "Pending queue: burst-code guard removed"; the monitor's
-  RTL, flow settings and the report reader have not changed since. The routed
+  main at the commit "Test runner: one function finds the checkers of a file
+  list"; the monitor's RTL, flow settings and the report reader have not
+  changed since (a run on an earlier commit with the same RTL gave the same
+  figures). It took 85 minutes on 8 cores beside other work. The routed
   netlist of that run was then used by `make netlist-test` and `make xstart`
   from main (`PNR_WORK` pointing at it).
 
@@ -119,7 +121,7 @@ What was run for the release, on main unless said otherwise:
 | routing | every net routed, no router DRC violation | 11,031 signal nets all wired; router DRC clean after 8 iterations; 0 antenna, slew and capacitance violations | `make pnr` (`5_route_drc.rpt` empty) |
 | max-fanout warnings | none on a path under 1 ns of slack | 89, all clock-tree nets (`clknet_0_clk`, 88 `clknet_leaf_*`), on no data path; the flops they clock have at least +1.22 ns | `flow/fanout_slack.tcl` in the `make pnr` work folder |
 | synthesized netlist, one top-level test | passes | `random_mixed` seed 1 passes on the flow's netlist with the PDK's Liberty cells: 1,099,549 checks, 0 errors | `make netlist-test` |
-| routed netlist from X in Icarus | every control output known after reset | 684 cycles after reset with traffic: 108,756 control-output bits checked, 0 X or Z | `make xstart` |
+| routed netlist from X in Icarus | every control output known after reset | one-edge reset, then 681 cycles with traffic: 108,279 control-output bits checked, 0 X or Z | `make xstart` |
 
 ### The top-level tests
 
