@@ -1373,9 +1373,10 @@ class tst_rescale_corners extends dra_test;
     end
     // Worst debt saturated at the bottom. 2x, T = 100, P = 0, I = 16: the
     // start, the REFRESH on the first tick and sixteen more leave (-16, -16);
-    // the next REFRESH is EXCESS with lo_raw -17. A clear and an apply to 4x (I' = 32) at the edge that
-    // ends its S1 cycle: the worst debt is that lo_raw, -17, doubled to -34 and
-    // saturated to -33; the bounds (-17, -16) doubled and clamped, (-32, -32).
+    // the next REFRESH is EXCESS with lo_raw -17. A clear and an apply to 4x
+    // (I' = 32) at the edge that ends its S1 cycle: the worst debt is that
+    // lo_raw, -17, doubled to -34 and saturated to -33; the bounds (-17, -16)
+    // doubled and clamped, (-32, -32).
     pull_in(dra_ctrl::setting(1, 200, 0, 8), 17, s_pin);
     a = gen.last_pin + 1;
     gen.refresh();
