@@ -1232,14 +1232,9 @@ class tst_reset_wins_apply extends dcs_test;
       gen.idle(1 + lead);
       gen.apply(c);
       gen.clear();
-      if (round < 2) begin
-        gen.idle(1);
-        gen.end_mon_reset();
-      end else begin
-        gen.idle(1);
-        gen.idle(1 + lead);
-        gen.end_mon_reset();
-      end
+      gen.idle(1);
+      if (round >= 2) gen.idle(1 + lead);
+      gen.end_mon_reset();
       gen.idle(1);
       sync();
       expect_eq($sformatf("round %0d: cfg_applied after the release", round),
