@@ -122,13 +122,17 @@ mutants:
 
 # ---------------------------------------------------------------- pnr
 # Release only (not per landing): the stock OpenROAD flow on IHP SG13G2 for
-# one block, BLOCK=<name>, into $(BUILD)/pnr-<block>.
+# one block, BLOCK=<name>, into $(BUILD)/pnr-<block>; then the report reader and
+# the max-fanout violators with the slack of the paths through them.
+# The stock flow with the block's settings, in work folder $(1).
+flow_make = $(MAKE) -C $(1) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/$(BLOCK)/config.mk \
+  DESIGN_HOME=$(CURDIR) NUM_CORES=$(JOBS) WORK_HOME=$(abspath $(1))
 pnr:
 	mkdir -p $(BUILD)/pnr-$(BLOCK)
-	$(MAKE) -C $(BUILD)/pnr-$(BLOCK) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/flow/$(BLOCK)/config.mk DESIGN_HOME=$(CURDIR) NUM_CORES=$(JOBS) \
-	  WORK_HOME=$(CURDIR)/$(BUILD)/pnr-$(BLOCK)
+	$(call flow_make,$(BUILD)/pnr-$(BLOCK))
 	bash flow/report_summary.sh $(BUILD)/pnr-$(BLOCK)
+	$(call flow_make,$(BUILD)/pnr-$(BLOCK)) run RUN_SCRIPT=$(CURDIR)/flow/fanout_slack.tcl \
+	  RUN_LOG_NAME_STEM=fanout_slack | grep '^fanout:'; test "$${PIPESTATUS[0]}" -eq 0
 
 clean:
 	rm -rf $(BUILD)
@@ -141,9 +145,7 @@ clean:
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	mkdir -p $(BUILD)/synth-$(BLOCK)
-	$(MAKE) -C $(BUILD)/synth-$(BLOCK) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/flow/$(BLOCK)/config.mk DESIGN_HOME=$(CURDIR) NUM_CORES=$(JOBS) \
-	  WORK_HOME=$(abspath $(BUILD)/synth-$(BLOCK)) 2_1_floorplan
+	$(call flow_make,$(BUILD)/synth-$(BLOCK)) 2_1_floorplan
 	bash flow/report_summary.sh --synth $(BUILD)/synth-$(BLOCK)
 
 # netlist-test: the monitor's synthesized netlist from a make pnr work folder

@@ -51,7 +51,7 @@ Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys
     make coverage  # the monitor's runs again with line and branch coverage: 90 % targets, every cover point hit
     make mutants   # the monitor's 30 planted faults of tests/cases/ddr_cmd_monitor/mutants.tsv
     make synth BLOCK=<block>   # stock flow to the floorplan: cells and worst setup slack at 10 ns
-    make pnr BLOCK=<block>     # release: stock OpenROAD flow to a routed layout in build/pnr-<block>
+    make pnr BLOCK=<block>     # release: stock OpenROAD flow to a routed layout in build/pnr-<block>, its figures and max-fanout violators
     make netlist-test          # the monitor's synthesized netlist runs one top-level test
     make xstart                # the monitor's routed netlist from X in Icarus: control outputs known after reset
 
@@ -119,7 +119,7 @@ What was run for the release, on main unless said otherwise:
 | worst setup slack at 10 ns, slow corner, after route | no negative slack | +1.22 ns, 0 setup violations | `make pnr` (`6_finish.rpt`, read by `flow/report_summary.sh`) |
 | worst hold slack, fast corner, after route | no negative slack | +0.13 ns, 0 hold violations | `make pnr` (as above) |
 | routing | every net routed, no router DRC violation | 11,031 signal nets all wired; router DRC clean after 8 iterations; 0 antenna, slew and capacitance violations | `make pnr` (`5_route_drc.rpt` empty) |
-| max-fanout warnings | none on a path under 1 ns of slack | 89, all clock-tree nets (`clknet_0_clk`, 88 `clknet_leaf_*`), on no data path; the flops they clock have at least +1.22 ns | `flow/fanout_slack.tcl` in the `make pnr` work folder |
+| max-fanout warnings | none on a path under 1 ns of slack | 89, all clock-tree nets (`clknet_0_clk`, 88 `clknet_leaf_*`), on no data path; the flops they clock have at least +1.22 ns | `make pnr` (`flow/fanout_slack.tcl`) |
 | synthesized netlist, one top-level test | passes | `random_mixed` seed 1 passes on the flow's netlist with the PDK's Liberty cells: 1,099,549 checks, 0 errors | `make netlist-test` |
 | routed netlist from X in Icarus | every control output known after reset | one-edge reset, then 681 cycles with traffic: 108,279 control-output bits checked, 0 X or Z | `make xstart` |
 
