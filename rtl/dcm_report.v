@@ -1,6 +1,6 @@
-// dcm_report: picks one finished transaction per cycle (the one completing now
-// first, else the oldest finished slot) and registers it onto m_txn_* under
-// valid/ready; tells the queue which slot it captured.
+// dcm_report: picks one finished transaction per cycle (the one finishing in
+// this cycle's step 2 first, else the oldest finished slot) and registers it
+// onto m_txn_* under valid/ready; tells the queue which slot it captured.
 module dcm_report #(
     parameter PEND_DEPTH = 8,
     parameter BA_W       = 4,
@@ -24,6 +24,7 @@ module dcm_report #(
     input  wire [      PEND_DEPTH*TS_W-1:0] slot_end_ts_flat,
     input  wire [PEND_DEPTH*PEND_DEPTH-1:0] slot_older_flat,
     input  wire [           PEND_DEPTH-1:0] slot_complete,
+    input  wire [           PEND_DEPTH-1:0] slot_incomplete,
     output wire                             m_txn_valid,
     input  wire                             m_txn_ready,
     output wire                             m_txn_outcome,
@@ -70,13 +71,17 @@ module dcm_report #(
   wire    [         PEND_DEPTH-1:0] slot_oldest;
 
   wire                              can_load;
+  // Slots finishing in this cycle's step 2: a last beat or a missed beat. At
+  // most one window is active, so this is one-hot or zero.
+  wire    [         PEND_DEPTH-1:0] slot_now;
+  wire                              any_now;
   wire                              any_complete;
   wire                              any_finished;
   wire                              load;
 
-  // Two AND-OR multiplexers: one selected by the completing slot (late, from
-  // this cycle's strobes), one by the oldest finished slot (from registers
-  // only). The late select meets only the final 2:1 choice.
+  // Two AND-OR multiplexers: one selected by the slot finishing now (late,
+  // from this cycle's strobes), one by the oldest finished slot (from
+  // registers only). The late select meets only the final 2:1 choice.
   reg                               old_abandoned;
   reg     [           REASON_W-1:0] old_reason;
   reg     [               TS_W-1:0] old_end_ts;
@@ -157,7 +162,7 @@ module dcm_report #(
     cpl_burst_res = {RES_W{1'b0}};
     cpl_issue_ts  = {TS_W{1'b0}};
     for (cpl_slot = 0; cpl_slot < PEND_DEPTH; cpl_slot = cpl_slot + 1) begin
-      if (slot_complete[cpl_slot]) begin
+      if (slot_now[cpl_slot]) begin
         cpl_dir       = cpl_dir | slot_dir[cpl_slot];
         cpl_bank      = cpl_bank | slot_bank_flat[cpl_slot*BA_W+:BA_W];
         cpl_row       = cpl_row | slot_row_flat[cpl_slot*ROW_W+:ROW_W];
@@ -172,25 +177,29 @@ module dcm_report #(
 
   // The output register loads when empty or when its report is taken now.
   assign can_load = !m_txn_valid_reg || m_txn_ready;
+  assign slot_now = slot_complete | slot_incomplete;
+  assign any_now = |slot_now;
   assign any_complete = |slot_complete;
   assign any_finished = |slot_finished;
   // No report is captured while the monitor is held in reset.
-  assign load = rst_n && can_load && (any_complete || any_finished);
+  assign load = rst_n && can_load && (any_now || any_finished);
 
-  // The completing transaction bypasses its slot's life register and has
-  // first claim on the output register.
-  assign sel_outcome = any_complete ? OUTCOME_COMPLETE : old_abandoned;
-  assign sel_reason = any_complete ? REASON_NONE : old_reason;
-  assign sel_end_ts = any_complete ? ts_now : old_end_ts;
+  // The transaction finishing now bypasses its slot's life register and has
+  // first claim on the output register, complete or abandoned by a missed
+  // beat alike: otherwise a missed beat inside a back-to-back stream would
+  // wait behind every later completion, holding its slot.
+  assign sel_outcome = any_complete ? OUTCOME_COMPLETE : any_now ? OUTCOME_ABANDONED : old_abandoned;
+  assign sel_reason = any_complete ? REASON_NONE : any_now ? REASON_DATA_INCOMPLETE : old_reason;
+  assign sel_end_ts = any_now ? ts_now : old_end_ts;
 
-  assign slot_release = (any_complete ? slot_complete : slot_oldest) & {PEND_DEPTH{load}};
+  assign slot_release = (any_now ? slot_now : slot_oldest) & {PEND_DEPTH{load}};
   assign rpt_load = load;
   assign rpt_abandoned = load && (sel_outcome == OUTCOME_ABANDONED);
 
   always @* begin
     m_txn_valid_next = m_txn_valid_reg;
     if (can_load) begin
-      m_txn_valid_next = any_complete || any_finished;
+      m_txn_valid_next = any_now || any_finished;
     end
   end
 
@@ -207,14 +216,14 @@ module dcm_report #(
       m_txn_outcome_reg    <= sel_outcome;
       m_txn_reason_reg     <= sel_reason;
       m_txn_end_ts_reg     <= sel_end_ts;
-      m_txn_dir_reg        <= any_complete ? cpl_dir : old_dir;
-      m_txn_bank_reg       <= any_complete ? cpl_bank : old_bank;
-      m_txn_row_reg        <= any_complete ? cpl_row : old_row;
-      m_txn_row_flag_reg   <= any_complete ? cpl_row_res : old_row_res;
-      m_txn_col_reg        <= any_complete ? cpl_col : old_col;
-      m_txn_burst_len_reg  <= any_complete ? cpl_bl : old_bl;
-      m_txn_burst_flag_reg <= any_complete ? cpl_burst_res : old_burst_res;
-      m_txn_issue_ts_reg   <= any_complete ? cpl_issue_ts : old_issue_ts;
+      m_txn_dir_reg        <= any_now ? cpl_dir : old_dir;
+      m_txn_bank_reg       <= any_now ? cpl_bank : old_bank;
+      m_txn_row_reg        <= any_now ? cpl_row : old_row;
+      m_txn_row_flag_reg   <= any_now ? cpl_row_res : old_row_res;
+      m_txn_col_reg        <= any_now ? cpl_col : old_col;
+      m_txn_burst_len_reg  <= any_now ? cpl_bl : old_bl;
+      m_txn_burst_flag_reg <= any_now ? cpl_burst_res : old_burst_res;
+      m_txn_issue_ts_reg   <= any_now ? cpl_issue_ts : old_issue_ts;
     end
   end
 

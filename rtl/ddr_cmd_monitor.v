@@ -310,6 +310,7 @@ module ddr_cmd_monitor #(
       .slot_end_ts_flat   (slot_end_ts_flat),
       .slot_older_flat    (slot_older_flat),
       .slot_complete      (slot_complete),
+      .slot_incomplete    (slot_incomplete),
       .m_txn_valid        (m_txn_valid),
       .m_txn_ready        (m_txn_ready),
       .m_txn_outcome      (m_txn_outcome),
