@@ -75,8 +75,8 @@ its first data cycle in pin cycle *p+L*.
 
 *Monitor reset* ``rst_n``: synchronous, active low; one cycle is enough and
 the configuration pins need not be steady. At every edge with ``rst_n`` low:
-every bank UNKNOWN, every slot FREE, counters, pulses, sticky flags and the
-first-error capture cleared, the time stamp 0, the blind counter loaded, the
+every bank UNKNOWN, every slot FREE, counters, pulses, sticky flags, the
+first-error capture and ``consistency_bank`` cleared, the time stamp 0, the blind counter loaded, the
 report output register empty, the mode UNKNOWN, the stability filter and the
 applied configuration word set to the invalid word, ``cfg_change_pending``
 low. The configuration pins are taken afterwards by the normal rule ("After a
@@ -200,7 +200,9 @@ Mode register
 
 ``MODE_WRITE`` with ``ba == 0`` writes mode register 0, the only one tracked.
 A mode write with any other ``ba`` changes nothing the monitor tracks, but the
-bank and live-transaction conditions of the legality table apply to it.
+bank and live-transaction conditions of the legality table apply to it, with
+their effects: an illegal one abandons all live transactions and makes the
+mode UNKNOWN.
 
 =========  ==========  ====================================================================
 field      bits        encoding
@@ -449,18 +451,24 @@ Report
 A slot's report goes out through one output register, ``m_txn_*``. In each
 cycle in which the register can load (``!m_txn_valid || m_txn_ready``):
 
-1. a transaction completing in this cycle's step 2 is loaded directly from its
-   slot (its slot never shows DONE);
+1. a transaction finishing in this cycle's step 2 is loaded directly from its
+   slot: one completing (outcome 0), else one abandoned DATA_INCOMPLETE by a
+   missed beat (outcome 1); at most one window is active, so there is at most
+   one such transaction, and its slot never shows DONE or ABANDONED;
 2. else the oldest finished slot (DONE or ABANDONED at the start of the cycle)
    is loaded;
 3. else ``m_txn_valid`` goes low.
 
 The slot loaded is FREE from the next cycle. While ``m_txn_valid &&
-!m_txn_ready`` every ``m_txn_*`` output holds; a transaction completing then is
-kept as DONE. A transfer happens at an edge where ``m_txn_valid &&
+!m_txn_ready`` every ``m_txn_*`` output holds; a transaction completing or
+missing its beat then is kept as DONE or ABANDONED. A missed beat is loaded at
+once because otherwise, in a back-to-back stream, a completion in every later
+cycle would take the register first and its slot would stay occupied until
+the stream ends, dropping column commands as OVERFLOW. A transfer happens at an edge where ``m_txn_valid &&
 m_txn_ready``. A LIVE transaction is never published.
 
-No report is loaded at an edge with ``rst_n`` low. Field values: outcome 0
+No report is loaded at an edge with ``rst_n`` low. While ``m_txn_valid`` is
+low the other ``m_txn_*`` outputs are free (unknown after reset). Field values: outcome 0
 and reason NONE for a complete transaction, outcome 1
 with a non-zero reason for an abandoned one; the snapshot fields; end stamp =
 the S1 cycle it completed or was abandoned.
@@ -468,7 +476,10 @@ the S1 cycle it completed or was abandoned.
 *Latency.* With ``m_txn_ready`` high, a transaction whose last beat is on the
 pins in cycle *n* has ``m_txn_valid`` high with its report in cycle *n+2* (the
 report register loads at the end of the S1 cycle *n+1*). The target is at most
-2 cycles; the design gives exactly 2.
+2 cycles; the design gives exactly 2. A transaction whose beat is missing in
+pin cycle *n* is reported in cycle *n+2* in the same way. Every other
+finished transaction is loaded, oldest first, in a cycle in which nothing
+finishes in step 2.
 
 Counters ``completed_count`` and ``abandoned_count`` count reports as they are
 loaded into the output register.
@@ -586,7 +597,8 @@ signal                      from -> to          meaning
 ``col_overlap``             framer -> queue     overlap verdict (row 4 of the classification)
 ``slot_complete``           framer -> queue,    one-hot: last beat this cycle
                             report
-``slot_incomplete``         framer -> queue     one-hot: missed beat this cycle
+``slot_incomplete``         framer -> queue,    one-hot: missed beat this cycle
+                            report
 ``slot_release``            report -> queue     one-hot: slot captured into the output register
 ``ts_now``                  status -> queue,    registered time stamp
                             report
