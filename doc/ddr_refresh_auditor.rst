@@ -64,7 +64,8 @@ name            default  meaning and supported values
 
 Derived: ``BA_W = $clog2(BANKS)``. A debt value never leaves
 ``[-(4*8) - 1, 4*8 + 2]`` (largest limit 8, largest mode factor 4, below),
-which 7 bits hold. The design is built and tested at the defaults and at
+which 7 bits hold; the two ends of the ``DEBT_W`` range are kept for the
+*unknown* markers of a bound ("After a report"). The design is built and tested at the defaults and at
 ``BANKS=4, INTERVAL_W=14, TS_W=8, CNT_W=4`` (the *small set*: counter
 saturation and time-stamp wrap are reachable in a short run).
 
@@ -90,8 +91,10 @@ port                    dir     width       meaning
 ``cfg_pullin_limit``    in      4           pull-in limit in 1x refreshes; 0 to 8
 ``clear_sticky``        in      1           clears sticky flags, counters, worst debt, first error
 ``debt_valid``          out     1           the debt is tracked: an apply with a valid setting is in force
-``debt_lo``             out     DEBT_W      least debt (signed), counted on the auditor's timer
-``debt_hi``             out     DEBT_W      greatest debt (signed), counted on the auditor's timer
+``debt_lo``             out     DEBT_W      least debt (signed), counted on the auditor's timer; the
+                                            most negative value when no least debt is known
+``debt_hi``             out     DEBT_W      greatest debt (signed), counted on the auditor's timer; the
+                                            most positive value when no greatest debt is known
 ``debt_exact``          out     1           ``debt_valid`` and ``debt_lo == debt_hi``
 ``debt_waiting``        out     1           the debt is not yet owed: a device reset was seen and no
                                             REFRESH or ACTIVATE since ("Start of service")
@@ -369,7 +372,9 @@ Debt bounds
 ===========
 
 State: ``lo`` and ``hi`` (signed ``DEBT_W``), ``debt_lo`` and ``debt_hi``,
-and ``waiting`` ("Start of service"). ``start`` is the start-of-service
+and ``waiting`` ("Start of service"). Either bound may be *unknown* ("After a
+report"), never both; an unknown ``lo`` is held as ``-2**(DEBT_W-1)`` and an
+unknown ``hi`` as ``2**(DEBT_W-1) - 1``, values a known bound never takes. ``start`` is the start-of-service
 cycle: ``tracking && waiting && (cmd_ref || cmd_act)``.
 In each S1 cycle, with the registered values in force:
 
@@ -377,25 +382,29 @@ In each S1 cycle, with the registered values in force:
    same cycle cancel).
 2. ``lo_raw = lo + delta``, ``hi_raw = hi + delta + start`` if tracking, else
    both 0 (``start`` adds the one refresh the controller's timer may already
-   have counted; there is no tick while waiting).
-3. ``overdue = tracking && (lo_raw > lim_hi)`` (that is ``lo_raw >= P + 2``).
-4. ``excess = tracking && cmd_ref && (hi_raw < lim_lo)`` (that is
+   have counted; there is no tick while waiting). An unknown bound stays
+   unknown: its raw value is its marker.
+3. ``overdue = tracking && lo known && (lo_raw > lim_hi)`` (that is
+   ``lo_raw >= P + 2``).
+4. ``excess = tracking && cmd_ref && hi known && (hi_raw < lim_lo)`` (that is
    ``hi_raw <= -I - 1``).
 5. The judged bounds ``(lo_j, hi_j)``:
 
    ==============  ===============================================================
    case            ``(lo_j, hi_j)``
    ==============  ===============================================================
-   ``overdue``     ``(lim_hi, lim_hi)``: clamped to the limit after the report
-   ``excess``      ``(lim_lo, lim_lo)``: clamped to the limit after the report
-   otherwise       ``(max(lo_raw, lim_lo), min(hi_raw, lim_hi))``: narrowed
+   ``overdue``     ``(lim_hi, unknown)``: after the report ("After a report")
+   ``excess``      ``(unknown, lim_lo)``: after the report
+   otherwise       ``(max(lo_raw, lim_lo), min(hi_raw, lim_hi))``: narrowed; an
+                   unknown bound stays unknown
    ==============  ===============================================================
 
 6. The controller's debt range at the end of the cycle, ``(c_lo, c_hi)``:
    ``(lo_j, min(hi_j, lim_hi - 1))`` in the start-of-service cycle (already a
    range of the controller's debt, narrowed to ``P``), else
    ``(lo_j - 1, hi_j)`` (its debt lies one below the auditor's count at
-   most).
+   most); an unknown bound stays unknown. Both bounds are known in a
+   start-of-service cycle, since the wait began with a device reset.
 
 7. The bounds at the end of the cycle, first row that applies:
 
@@ -407,16 +416,20 @@ In each S1 cycle, with the registered values in force:
    ``cfg_apply``, new setting invalid              ``(0, 0)``, not tracked
    ``cfg_apply``, valid, waiting after the edge    ``(0, 0)``: still not owed, in any mode
    ``cfg_apply``, valid, not tracking before       ``(-I', P')``: the full range of the new setting
-   ``cfg_apply``, valid, tracking before           ``rescale(c_lo, c_hi)`` (below)
+   ``cfg_apply``, valid, tracking before           ``rescale(c_lo, c_hi)`` (below); an unknown bound
+                                                   becomes the new limit, ``-I'`` or ``P'``
    start of service                                ``(c_lo, c_hi)``; the timer restarts, so the next
                                                    cycle ticks
    tracking                                        ``(lo_j, hi_j)``
    otherwise                                       ``(0, 0)``
    ==============================================  ====================================================
 
-   ``P'``, ``I'``, ``F'`` are the new setting's limits and factor.
+   ``P'``, ``I'``, ``F'`` are the new setting's limits and factor. Every
+   row but the last-but-one leaves both bounds known; in the ``tracking``
+   row a bound is unknown after the edge if it was before or if step 5 made
+   it so.
    ``debt_exact`` is registered as ``tracking' && (lo' == hi')`` on the new
-   values; it is 1 while a tracked debt waits at ``(0, 0)``.
+   values, both known; it is 1 while a tracked debt waits at ``(0, 0)``.
 
 *Narrowing.* A bound that would leave ``[lim_lo, lim_hi]`` without the other
 one leaving it implies a violation that did not provably happen; the
@@ -433,14 +446,26 @@ already hold at the attach), and its class, cycle and captured bounds assume
 no earlier, unprovable violation: a controller that broke a limit before,
 without proof, can explain the same pins with another violation. A report
 on bounds that have not narrowed since the attach or device reset holds for
-every controller that fits the pins.
+every controller that fits the pins. A violation that the auditor has
+reported is never such an earlier one: the report drops the narrowing it
+disproved (below), so what follows is judged without it.
 
-*Clamping after a report.* When a violation is reported, both bounds are set
-to the limit that was crossed, so the next interval judges afresh: the
-auditor forgives the excess it has reported. A controller that keeps
-skipping refreshes is reported once per interval (each tick raises ``lo``
-from ``lim_hi`` to ``lim_hi + 1`` again); one that keeps pulling in is
-reported at every further REFRESH.
+*After a report.* A report proves that the controller broke the crossed
+limit, so the narrowing that held the other bound at its limit, which took
+the controller as legal, no longer stands. That bound becomes *unknown*: no
+greatest debt after an OVERDUE, no least debt after an EXCESS. The crossed
+bound is set to the limit: still a bound on every debt that fits the pins,
+since the proved debt lies beyond it, so the next interval judges afresh. A
+controller that keeps skipping refreshes is reported once per interval (each
+tick raises ``lo`` from ``lim_hi`` to ``lim_hi + 1`` again); one that keeps
+pulling in is reported at every further REFRESH. A controller that then pays
+back, or lets run out, the debt it was reported for is never reported as the
+other class: that class is not judged while its bound is unknown. The bound
+is known again only at an anchor: a device reset (the debt waits at 0), an
+apply (the bound becomes the new setting's limit, the apply taking the
+controller as legal, as at a late attach) or a block reset. A system that
+has handled a report re-arms the other class by applying the setting
+again.
 
 *Rescale at an apply.* From ``D`` in ``[c_lo, c_hi]``, with
 ``s = shift' - shift``:
@@ -468,13 +493,14 @@ is exactly 0 while waiting, and the start of service leaves two values,
 counted (one value where a limit narrows it: a REFRESH with pull-in limit 0,
 an ACTIVATE with postponement limit 0). From then on both bounds move
 together: a tick or a REFRESH moves both, narrowing at a limit makes them
-one, a clamp after a report sets both, and only an apply widens them again.
+one; a report makes one of them unknown, and an apply widens them again.
 A late attach becomes exact only by narrowing.
 
-Invariants: ``lo <= hi`` always; while tracking, ``lim_lo <= lo`` and
-``hi <= lim_hi`` (at an apply or start-of-service edge
-``-I' <= lo <= hi <= P'``); while not tracking or while waiting
-``lo = hi = 0``.
+Invariants: ``lo <= hi`` always (a marker included); at most one bound
+unknown; while tracking, a known ``lo`` and a known ``hi`` lie in
+``[lim_lo, lim_hi]`` (at an apply or start-of-service edge
+``-I' <= lo <= hi <= P'``, both known); while not tracking or while waiting
+``lo = hi = 0``, both known.
 
 Worked example: late attach
 ===========================
@@ -490,15 +516,16 @@ cycles; the bounds in a row show from the next cycle on.
    apply       A
    tick              T                       T                       T                       T
    REFRESH                 R     R     R           R     R     R           R     R
-   lo_raw      0    -1    -2    -3    -3    -1    -2    -3    -3    -1    -2    -3    -2    -1
+   lo_raw      0    -1    -2    -3    -3    -1    -2    -3    -3    -1    -2    -3     u     u
    hi_raw      0     3     2     1     0     1     0    -1    -2    -1    -2    -3    -2    -1
-   lo after   -2    -1    -2    -2n   -2n   -1    -2    -2n   -2n   -1    -2    -2c   -2    -1
+   lo after   -2    -1    -2    -2n   -2n   -1    -2    -2n   -2n   -1    -2     u     u     u
    hi after    2     3     2     1     0     1     0    -1    -2    -1    -2    -2c   -2    -1
-   exact       .     .     .     .     .     .     .     .     x     x     x     x     x     x
+   exact       .     .     .     .     .     .     .     .     x     x     x     .     .     .
    error                                                                       EXCESS
                                                                (pulse high in cycle 12)
 
-   n = narrowed to the limit, c = clamped after the report
+   n = narrowed to the limit, c = set to the limit after the report,
+   u = unknown (debt_lo reads -64 at DEBT_W = 7)
 
 * Cycle 0: the apply, the debt not yet tracked: the full range ``(-2, 2)``.
 * Cycle 1: the first tick; ``hi_raw = 3`` is ``lim_hi``, nothing to narrow;
@@ -512,8 +539,11 @@ cycles; the bounds in a row show from the next cycle on.
   controller. The debt is exact without any device reset.
 * Cycle 9: tick, ``(-1, -1)``. Cycle 10: REFRESH, ``(-2, -2)``.
 * Cycle 11: REFRESH, ``hi_raw = -3 < -2``: EXCESS in S1 cycle 11, pulse in
-  cycle 12, first-error capture ``lo = hi = -3``, stamp of cycle 11. The
-  bounds are clamped to ``(-2, -2)``; cycle 13's tick makes them ``(-1, -1)``.
+  cycle 12, first-error capture ``lo = hi = -3``, stamp of cycle 11. ``hi``
+  is set to ``-2``; ``lo`` becomes unknown, since it was held at ``-2`` only
+  by narrowing, which the report has disproved. Cycle 13's tick makes ``hi``
+  ``-1``. However the controller goes on, OVERDUE is not judged until the
+  next apply or device reset.
 
 Had the auditor taken the debt as 0 at attach, it would have reported EXCESS
 at the fifth REFRESH (cycle 7), a violation that a controller attached at
@@ -527,15 +557,19 @@ EXCESS (its debt is ``-2`` after cycle 11).
 The same arithmetic with ticks only: after a late attach with ``P = I = 2``
 the bounds are ``(-1, 3)`` after the first tick; each further tick raises
 ``lo`` by one while ``hi`` stays at 3; the fifth tick after the first makes
-``lo_raw = 4 > 3``: OVERDUE, clamped to ``(3, 3)``, and again at every
-following tick without a REFRESH.
+``lo_raw = 4 > 3``: OVERDUE, ``lo`` set to 3 and ``hi`` unknown, and again
+at every following tick without a REFRESH. However many REFRESHes follow,
+no EXCESS is reported until the next apply or device reset.
 
 After a device reset the same controller is exact up to its timer phase: the
 bounds stay ``(0, 0)`` through its initialisation, however many intervals it
 takes; its first ACTIVATE starts the service and the next cycle's tick makes
 them ``(1, 2)``. With no REFRESH the second tick makes them ``(2, 3)``, the
 third ``(3, 3)`` (``hi`` narrowed; no error: a controller at its limit whose
-timer lags), and OVERDUE fires at the fourth.
+timer lags), and OVERDUE fires at the fourth, leaving ``(3, unknown)``. A
+controller that then pays back its whole debt with back-to-back REFRESHes
+brings ``lo`` down to ``-2`` and is not reported EXCESS: with ``hi``
+unknown, nothing on the pins proves that it went below the pull-in limit.
 
 Open-bank view
 ==============
@@ -615,7 +649,8 @@ reads 2 after an apply to 1x.
 *First-error capture.* The first S1 cycle with any class raised after reset
 or a clear sets ``first_err_valid`` and records the class (the lowest code
 raised in that cycle), ``first_err_bank`` by the table, ``lo_raw`` and
-``hi_raw`` of that cycle (0 and 0 when not tracked) and the cycle's stamp.
+``hi_raw`` of that cycle (0 and 0 when not tracked; an unknown bound's
+marker) and the cycle's stamp.
 Later errors do not change it. While ``first_err_valid`` is low the other
 fields are 0.
 
@@ -752,6 +787,11 @@ REFRESH with banks UNKNOWN          after a late attach, REFRESH before any PREC
                                     no error; after PRECHARGE_ALL and ACTIVATE: BANK_OPEN
 late attach, narrowing              the worked example: EXCESS only after the bounds narrow;
                                     its OVERDUE mirror
+recovery after a report             after a device reset, OVERDUE for several intervals, then
+                                    the debt paid back with back-to-back REFRESHes: no EXCESS;
+                                    EXCESS by a run of REFRESHes, then no REFRESH until the
+                                    debt is back at 0: no OVERDUE; the unknown bound known
+                                    again after an apply
 device reset and start of service   a late attach with a wide range, then a device reset and
                                     an initialisation of many intervals (NOP, DESELECT,
                                     MODE_WRITE, PRECHARGE_ALL): ``(0, 0)``, ``debt_waiting``
@@ -782,7 +822,9 @@ Cover points a bench must hit:
 * each class raised; OVERDUE at two consecutive ticks; EXCESS at two
   consecutive REFRESHes; EXCESS and BANK_OPEN in one cycle (capture priority);
   CONFIG in the same cycle as OVERDUE or EXCESS;
-* ``lo`` narrowed; ``hi`` narrowed; exact reached by narrowing; a wait of
+* ``lo`` narrowed; ``hi`` narrowed; exact reached by narrowing; ``lo``
+  unknown and ``hi`` unknown; a tick and a REFRESH with a bound unknown; an
+  apply with a bound unknown; a wait of
   more than ``P + I + 2`` intervals; the start of service by a REFRESH and by
   an ACTIVATE, each at both limits 0; an apply while waiting, tracked and not
   tracked; a start of service in an apply cycle;
