@@ -21,6 +21,12 @@ class dcm_coverage;
   bit           [4:0] pulse;
   bit           [1:0] mode_res;
   bit                 cfg_pending;
+  // A DATA_INCOMPLETE report shown first in the cycle of its class's pulse:
+  // loaded in the S1 cycle of its missed beat. At most one window is active,
+  // so the pulse of that cycle is this report's own.
+  bit                 incomplete_at_miss;
+  bit                 prev_valid;
+  bit                 prev_ready;
 
   covergroup cg_report;
     outcome_x_reason: coverpoint {
@@ -68,6 +74,7 @@ class dcm_coverage;
       bins configured = {STIM_RES_CONFIG};
     }
     change_pending: coverpoint cfg_pending {bins waiting = {1};}
+    data_incomplete_loaded_at_miss: coverpoint incomplete_at_miss {bins loaded = {1};}
   endgroup
 
   covergroup cg_legality with function sample (int legality_row);
@@ -106,6 +113,8 @@ class dcm_coverage;
     cg_report = new();
     cg_status = new();
     cg_legality = new();
+    prev_valid = 0;
+    prev_ready = 0;
   endfunction
 
   // Samples in the middle of each cycle, where every pin is settled: a report
@@ -115,7 +124,16 @@ class dcm_coverage;
       @(negedge vif.clk);
       while (stim.view.legality_log.size() > 0)
       cg_legality.sample(stim.view.legality_log.pop_front());
-      if (vif.rst_n !== 1'b1) continue;
+      if (vif.rst_n !== 1'b1) begin
+        prev_valid = 0;
+        prev_ready = 0;
+        continue;
+      end
+      incomplete_at_miss = vif.m_txn_valid === 1'b1 && (!prev_valid || prev_ready) &&
+          vif.m_txn_outcome === 1'b1 && vif.m_txn_reason === STIM_R_DATA_INCOMPLETE &&
+          vif.err_pulse[3] === 1'b1;
+      prev_valid = vif.m_txn_valid === 1'b1;
+      prev_ready = vif.m_txn_ready === 1'b1;
       occ = int'(vif.occupancy);
       pulse = vif.err_pulse;
       mode_res = vif.mode_res;

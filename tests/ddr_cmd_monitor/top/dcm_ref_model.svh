@@ -585,7 +585,7 @@ class dcm_ref_model;
     bit                 mode_write_illegal;
     int unsigned        free_at_start;
     int unsigned        blind_next;
-    dcm_model_txn       completing;
+    dcm_model_txn       finishing;
     dcm_model_txn       oldest_finished;
     dcm_model_txn       pick;
     bit                 completed_evt;
@@ -596,7 +596,7 @@ class dcm_ref_model;
     unjudged = 0;
     mr0_write_legal = 0;
     mode_write_illegal = 0;
-    completing = null;
+    finishing = null;
     oldest_finished = null;
     completed_evt = 0;
     abandoned_evt = 0;
@@ -628,7 +628,7 @@ class dcm_ref_model;
       cfg_applied = cfg_accepted;
       unjudged = s0.wrdata_en || s0.rddata_valid;
     end else begin
-      step_strobes(judged, completing, raised, raised_bank, unjudged);
+      step_strobes(judged, finishing, raised, raised_bank, unjudged);
       step_command(free_at_start, raised, raised_bank, mr0_write_legal, mode_write_illegal);
       // Step 4: a pending configuration request.
       if (!mr0_write_legal) begin
@@ -642,10 +642,12 @@ class dcm_ref_model;
     end
     blind_count = blind_next;
 
-    // Report register: the completing transaction first, else the oldest
-    // finished slot; a loaded slot is FREE from the next cycle.
+    // Report register: the transaction finishing in step 2 (its last beat or
+    // its missed beat) first, else the oldest slot finished at the start of
+    // the cycle; a loaded slot is FREE from the next cycle. When the register
+    // cannot load, the finishing one waits in its slot as DONE or ABANDONED.
     if (!rpt_valid || m_txn_ready) begin
-      pick = (completing != null) ? completing : oldest_finished;
+      pick = (finishing != null) ? finishing : oldest_finished;
       if (pick != null) begin
         rpt_valid = 1;
         rpt_txn = pick;
@@ -668,17 +670,19 @@ class dcm_ref_model;
     ts = ts + 1'b1;
   endfunction
 
-  // Step 2: this cycle's strobes against the active window.
-  function void step_strobes(input bit judged, output dcm_model_txn completing,
+  // Step 2: this cycle's strobes against the active window. `finishing` is
+  // the transaction this step ends: complete on its last beat, or abandoned
+  // DATA_INCOMPLETE on a missed beat; null when neither.
+  function void step_strobes(input bit judged, output dcm_model_txn finishing,
                              inout bit [4:0] raised, inout int unsigned raised_bank[RM_ERR_CLASSES],
                              inout bit unjudged);
     dcm_model_txn active   [$];
     bit           wr_owned;
     bit           rd_owned;
-    completing = null;
-    wr_owned   = 0;
-    rd_owned   = 0;
-    active     = pend_q.find(item) with (item.life == RM_LIFE_LIVE && item.win_first <= cycle);
+    finishing = null;
+    wr_owned  = 0;
+    rd_owned  = 0;
+    active    = pend_q.find(item) with (item.life == RM_LIFE_LIVE && item.win_first <= cycle);
     if (active.size() > 1) model_error("more than one active window");
     foreach (pend_q[i])
     if (pend_q[i].life == RM_LIFE_LIVE && pend_q[i].win_last < cycle)
@@ -697,10 +701,11 @@ class dcm_ref_model;
           txn.reason    = RM_REASON_NONE;
           txn.end_ts    = ts;
           txn.end_cycle = cycle;
-          completing    = txn;
+          finishing     = txn;
         end
       end else begin
         abandon(txn, RM_REASON_DATA_INCOMPLETE);
+        finishing = txn;
         raised[RM_ERR_DATA_INCOMPLETE] = 1;
         raised_bank[RM_ERR_DATA_INCOMPLETE] = txn.bank;
       end

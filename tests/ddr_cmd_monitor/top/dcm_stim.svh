@@ -393,7 +393,7 @@ class dcm_stim_view;
   // One S1 cycle: pins of pin cycle s1-1, rst_n and m_txn_ready as sampled at
   // the edge that ends S1 cycle s1. Leaves the state as it is during s1+1.
   function void eval_s1(longint s1, stim_pins_t pins, bit rst_n_now, bit ready_now);
-    dcm_stim_txn completing;
+    dcm_stim_txn finishing;
     int          free_at_start;
     int          kind;
     bit          mrs_legal_mr0;
@@ -402,7 +402,7 @@ class dcm_stim_view;
     cfg_applied_now = 0;
     mode_changed_now = 0;
     pin = s1 - 1;
-    completing = null;
+    finishing = null;
     mrs_legal_mr0 = 0;
     mrs_illegal = 0;
     if (!rst_n_now) begin
@@ -421,7 +421,9 @@ class dcm_stim_view;
       mode_changed_now = 1;
       log_row(STIM_ROW_DEVICE_RESET);
     end else begin
-      // Step 2: this cycle's strobes against the active window.
+      // Step 2: this cycle's strobes against the active window; the one it
+      // ends, by its last beat or a missed beat, has first claim on the
+      // report register.
       foreach (slots[i]) begin
         dcm_stim_txn txn;
         txn = slots[i];
@@ -429,10 +431,12 @@ class dcm_stim_view;
             pin <= txn.win_last) begin
           bit strobe;
           strobe = txn.dir ? pins.wr : pins.rd;
-          if (!strobe) finish(txn, STIM_R_DATA_INCOMPLETE, s1);
-          else if (pin == txn.win_last) begin
+          if (!strobe) begin
+            finish(txn, STIM_R_DATA_INCOMPLETE, s1);
+            finishing = txn;
+          end else if (pin == txn.win_last) begin
             finish(txn, STIM_R_NONE, s1);
-            completing = txn;
+            finishing = txn;
           end
         end
       end
@@ -537,7 +541,7 @@ class dcm_stim_view;
     // The report register.
     if (!rpt_valid || ready_now) begin
       dcm_stim_txn chosen;
-      chosen = completing;
+      chosen = finishing;
       if (chosen == null)
         foreach (slots[i])
         if (slots[i].life != STIM_LIFE_LIVE && slots[i].finish_s1 < s1) begin

@@ -1854,6 +1854,120 @@ class tst_consistency_quiet extends dcm_test;
   endtask
 endclass
 
+// A read on every cycle to one bank, one data cycle each, with one strobe
+// missing. The missed beat is reported in the S1 cycle of that beat, as a
+// completion is, so its slot is free again at once: at a read latency that
+// needs every slot, and at one that needs all but one, the stream never
+// overflows and every report comes 2 cycles after its beat. Run twice, the
+// second time after a monitor reset with the shorter latency.
+class tst_missed_beat_stream extends dcm_test;
+  localparam int READS = 300;
+  localparam int MISSED = 20;
+
+  function new(string test_name, dcm_vif_t test_vif, int unsigned test_seed);
+    super.new(test_name, test_vif, test_seed);
+    // Configuration pins invalid: the mode comes from the mode write alone.
+    start_cfg = stim_cfg(0, 3'd1, 4'd4, 4'd3);
+  endfunction
+
+  task body();
+    // A read in S1 cycle c with latency L completes in c+L and frees its slot
+    // from c+L+1, so L slots are occupied at the start of each cycle of the
+    // stream and the new read needs one more: L+1 slots.
+    stream(TB_PEND_DEPTH - 1);
+    stream(TB_PEND_DEPTH - 2);
+  endtask
+
+  task stream(int read_lat);
+    longint    reset_last;
+    longint    first_pin;
+    longint    end_cycle;
+    int        first_seen;
+    int        n_complete;
+    int        n_abandoned;
+    int        max_occupancy;
+    longint    first_bad;
+    tst_snap_t s;
+    string     what;
+    what = $sformatf("read latency %0d", read_lat);
+    expect_true({what, ": the mode register encodes the latency"}, read_lat >= 2 && read_lat <= 15);
+    gen.monitor_reset(10);
+    // The last pin cycle with rst_n low: the stamp of S1 cycle x is x - reset_last - 1.
+    reset_last = gen.k;
+    first_seen = watch.seen.size();
+    gen.mrs(0, 3'd1, 4'(read_lat), 4'd1);
+    gen.idle(30);
+    gen.act(0, TB_ROW_W'(1));
+    first_pin = gen.k + 1;
+    for (int i = 0; i < READS; i++) gen.col(0, 0, TB_COL_W'(i), i != MISSED);
+    gen.drain(8);
+    end_cycle = watch.cycle;
+    $display("[%0d] %s: %0d reads from pin cycle %0d, reports from cycle %0d", gen.k, what, READS,
+             first_pin, first_pin + longint'(read_lat) + 2);
+
+    // Every read, in issue order: shown 2 cycles after its beat's pin cycle.
+    expect_eq({what, ": reports"}, 64'(watch.seen.size() - first_seen), 64'(READS));
+    n_complete  = 0;
+    n_abandoned = 0;
+    for (int i = 0; i < READS && first_seen + i < watch.seen.size(); i++) begin
+      tst_report_t r = watch.seen[first_seen+i];
+      longint      beat_pin = first_pin + longint'(i) + longint'(read_lat);
+      string       which = $sformatf("%s, read %0d", what, i);
+      if (r.outcome === 1'b1) n_abandoned++;
+      else if (r.outcome === 1'b0) n_complete++;
+      expect_eq({which, ": column, in issue order"}, 64'(r.col), 64'(i));
+      expect_eq({which, ": shown 2 cycles after its beat"}, 64'(r.cycle), 64'(beat_pin + 2));
+      expect_eq({which, ": outcome"}, 64'(r.outcome), 64'(i == MISSED));
+      expect_eq({which, ": reason"}, 64'(r.reason),
+                64'(i == MISSED ? STIM_R_DATA_INCOMPLETE : STIM_R_NONE));
+      expect_eq({which, ": direction read"}, 64'(r.dir), 64'(0));
+      expect_eq({which, ": bank"}, 64'(r.bank), 64'(0));
+      expect_eq({which, ": row"}, 64'(r.row), 64'(1));
+      expect_eq({which, ": row flag"}, 64'(r.row_flag), 64'(STIM_RES_KNOWN));
+      expect_eq({which, ": burst code"}, 64'(r.bl), 64'(1));
+      expect_eq({which, ": burst flag"}, 64'(r.bflag), 64'(STIM_RES_KNOWN));
+      expect_eq({which, ": issue stamp"}, 64'(r.issue_ts),
+                64'(TB_TS_W'(first_pin + longint'(i) - reset_last)));
+      // End stamp: the S1 cycle after the beat's pin cycle, missed or not.
+      expect_eq({which, ": end stamp"}, 64'(r.end_ts), 64'(TB_TS_W'(beat_pin - reset_last)));
+    end
+    expect_eq({what, ": complete reports"}, 64'(n_complete), 64'(READS - 1));
+    expect_eq({what, ": abandoned reports, the missed beat only"}, 64'(n_abandoned), 64'(1));
+
+    // The missed beat on the pins: report and pulse in the same cycle.
+    s = watch.at(first_pin + longint'(MISSED) + longint'(read_lat) + 2);
+    expect_eq({what, ": m_txn_valid 2 cycles after the missed beat"}, 64'(s.valid), 64'(1));
+    expect_eq({what, ": DATA_INCOMPLETE pulse 2 cycles after the missed beat"}, 64'(s.pulse[3]),
+              64'(1));
+    expect_eq({what, ": one DATA_INCOMPLETE pulse"}, 64'(watch.count_pulses(3, reset_last + 1)),
+              64'(1));
+
+    // No drop and no orphan anywhere in the stream; the queue never holds
+    // more than the L slots of the reads in flight.
+    max_occupancy = 0;
+    first_bad = -1;
+    for (longint c = reset_last + 1; c <= end_cycle; c++) begin
+      tst_snap_t h = watch.at(c);
+      if (first_bad < 0 && (h.pulse[2] !== 1'b0 || h.pulse[1] !== 1'b0 || h.overflow !== '0 ||
+                            h.orphan !== '0))
+        first_bad = c;
+      if (int'(h.occupancy) > max_occupancy) max_occupancy = int'(h.occupancy);
+    end
+    expect_eq({what, ": first cycle with OVERFLOW or ORPHAN_DATA (-1: none)"}, 64'(first_bad),
+              64'(-1));
+    expect_eq({what, ": most slots occupied"}, 64'(max_occupancy), 64'(read_lat));
+    s = watch.now();
+    expect_eq({what, ": overflow_count"}, 64'(s.overflow), 64'(0));
+    expect_eq({what, ": orphan_data_count"}, 64'(s.orphan), 64'(0));
+    expect_eq({what, ": OVERFLOW and ORPHAN_DATA sticky"}, 64'({s.sticky[2], s.sticky[1]}), 64'(0));
+    expect_eq({what, ": completed_count"}, 64'(s.completed), 64'(READS - 1));
+    expect_eq({what, ": abandoned_count"}, 64'(s.abandoned), 64'(1));
+    expect_eq({what, ": data_incomplete_count"}, 64'(s.incomplete), 64'(1));
+    expect_eq({what, ": illegal_cmd_count"}, 64'(s.illegal), 64'(0));
+    expect_eq({what, ": occupancy after the drain"}, 64'(s.occupancy), 64'(0));
+  endtask
+endclass
+
 function automatic dcm_test dcm_make_test(string name, dcm_vif_t vif, int unsigned seed);
   case (name)
     "main_path": begin
@@ -1914,6 +2028,10 @@ function automatic dcm_test dcm_make_test(string name, dcm_vif_t vif, int unsign
     end
     "consistency_quiet": begin
       tst_consistency_quiet t = new(name, vif, seed);
+      return t;
+    end
+    "missed_beat_stream": begin
+      tst_missed_beat_stream t = new(name, vif, seed);
       return t;
     end
     default: return null;
