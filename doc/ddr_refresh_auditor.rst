@@ -374,8 +374,11 @@ Debt bounds
 State: ``lo`` and ``hi`` (signed ``DEBT_W``), ``debt_lo`` and ``debt_hi``,
 and ``waiting`` ("Start of service"). Either bound may be *unknown* ("After a
 report"), never both; an unknown ``lo`` is held as ``-2**(DEBT_W-1)`` and an
-unknown ``hi`` as ``2**(DEBT_W-1) - 1``, values a known bound never takes. ``start`` is the start-of-service
-cycle: ``tracking && waiting && (cmd_ref || cmd_act)``.
+unknown ``hi`` as ``2**(DEBT_W-1) - 1``, values a known bound never takes.
+The marker of an unknown ``lo`` is the worst debt's NONE, so a cycle with
+``lo`` unknown adds nothing to the worst debt, at a clear too ("Worst
+debt"). ``start`` is the start-of-service cycle:
+``tracking && waiting && (cmd_ref || cmd_act)``.
 In each S1 cycle, with the registered values in force:
 
 1. ``delta = tick - cmd_ref`` (one of -1, 0, +1; a tick and a REFRESH in the
@@ -627,7 +630,7 @@ stops at ``2**CNT_W-1``.
 since the last reset or clear, in refreshes of the mode in force; a reported
 OVERDUE shows as ``lim_hi + 1``. An apply keeps it. NONE, its value when
 nothing has been seen, is ``-2**(DEBT_W-1)`` (the most negative value; a
-tracked ``lo_raw`` is never below ``-33``). Update at the edge in two steps:
+known ``lo_raw`` is never below ``-33``, and an unknown one is NONE itself). Update at the edge in two steps:
 
 1. First row that applies: ``rst_n`` low: NONE; ``clear_sticky``:
    ``lo_raw`` if tracked, else NONE; tracked and ``lo_raw > worst_debt``:

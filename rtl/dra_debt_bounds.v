@@ -1,8 +1,8 @@
 // dra_debt_bounds: the least and the greatest refresh debt counted on the
 // auditor's timer. Holds the debt at 0 from a device reset to the start of
 // service, moves both bounds by each tick and REFRESH, judges OVERDUE and
-// EXCESS at the ends that prove them, narrows and clamps to the limits, and
-// rescales to the new mode at an apply.
+// EXCESS at the ends that prove them, narrows to the limits, drops the bound
+// that a report disproves, and rescales to the new mode at an apply.
 module dra_debt_bounds #(
     parameter DEBT_W = 7
 ) (
@@ -40,6 +40,10 @@ module dra_debt_bounds #(
   localparam signed [DEBT_W-1:0] DEBT_ONE = {{(DEBT_W - 1) {1'b0}}, 1'b1};
   localparam signed [DEBT_W-1:0] DEBT_MINUS_ONE = {DEBT_W{1'b1}};
   localparam signed [WIDE_W-1:0] WIDE_ONE = {{(WIDE_W - 1) {1'b0}}, 1'b1};
+  // Markers of an unknown bound: the ends of the DEBT_W range, which no known
+  // bound reaches, so the registers and outputs carry the state themselves.
+  localparam signed [DEBT_W-1:0] LO_UNKNOWN = {1'b1, {(DEBT_W - 1) {1'b0}}};
+  localparam signed [DEBT_W-1:0] HI_UNKNOWN = {1'b0, {(DEBT_W - 1) {1'b1}}};
 
   reg signed  [     DEBT_W-1:0] lo_reg;
   reg signed  [     DEBT_W-1:0] hi_reg;
@@ -51,17 +55,24 @@ module dra_debt_bounds #(
   wire signed [     DEBT_W-1:0] start_add;
   reg signed  [     DEBT_W-1:0] lo_next;
   reg signed  [     DEBT_W-1:0] hi_next;
+  reg                           known_next;
   wire                          tracking_next;
 
   wire signed [     DEBT_W-1:0] lim_hi;
   wire signed [     DEBT_W-1:0] lim_lo;
+  wire                          lo_known;
+  wire                          hi_known;
   wire signed [     DEBT_W-1:0] delta;
+  wire signed [     DEBT_W-1:0] lo_step;
+  wire signed [     DEBT_W-1:0] hi_step;
   wire signed [     DEBT_W-1:0] lo_moved;
   wire signed [     DEBT_W-1:0] hi_moved;
   wire                          overdue;
   wire                          excess;
   reg signed  [     DEBT_W-1:0] lo_judged;
   reg signed  [     DEBT_W-1:0] hi_judged;
+  wire                          lo_judged_known;
+  wire                          hi_judged_known;
   wire signed [     DEBT_W-1:0] ctrl_lo;
   wire signed [     DEBT_W-1:0] ctrl_hi;
 
@@ -85,6 +96,10 @@ module dra_debt_bounds #(
   assign lim_hi = cur_lim_hi;
   assign lim_lo = cur_lim_lo;
 
+  // Decoded from the registers, early in the cycle, in parallel with the adders.
+  assign lo_known = (lo_reg != LO_UNKNOWN);
+  assign hi_known = (hi_reg != HI_UNKNOWN);
+
   // A controller owes no refresh while it initialises the device: the first
   // REFRESH or ACTIVATE after a device reset starts its service.
   assign service_cmd = cmd_ref || cmd_act;
@@ -92,36 +107,48 @@ module dra_debt_bounds #(
   assign waiting_next = dev_reset || (waiting_reg && !service_cmd);
 
   // A tick and a REFRESH in the same cycle cancel. At the start of service
-  // the controller's timer may already have counted one refresh.
+  // the controller's timer may already have counted one refresh. An unknown
+  // bound does not move, so its raw value stays its marker.
   assign delta = (tick && !cmd_ref) ? DEBT_ONE : (cmd_ref && !tick) ? DEBT_MINUS_ONE : DEBT_ZERO;
   assign start_add = start ? DEBT_ONE : DEBT_ZERO;
-  assign lo_moved = tracking ? lo_reg + delta : DEBT_ZERO;
-  assign hi_moved = tracking ? hi_reg + delta + start_add : DEBT_ZERO;
+  assign lo_step = lo_known ? delta : DEBT_ZERO;
+  assign hi_step = hi_known ? delta + start_add : DEBT_ZERO;
+  assign lo_moved = tracking ? lo_reg + lo_step : DEBT_ZERO;
+  assign hi_moved = tracking ? hi_reg + hi_step : DEBT_ZERO;
 
   // Only a violation that holds at both ends is provable: the least count
-  // above the lagging limit, or the greatest below the pull-in limit.
-  assign overdue = tracking && (lo_moved > lim_hi);
-  assign excess = tracking && cmd_ref && (hi_moved < lim_lo);
+  // above the lagging limit, or the greatest below the pull-in limit. A class
+  // whose bound is unknown is not judged.
+  assign overdue = tracking && lo_known && (lo_moved > lim_hi);
+  assign excess = tracking && cmd_ref && hi_known && (hi_moved < lim_lo);
 
-  // After a report both bounds sit at the crossed limit so the next interval
-  // is judged afresh; otherwise a bound beyond a limit is narrowed to it.
+  // A report proves the controller broke the crossed limit, so the other
+  // bound, held at its limit only by taking the controller as legal, becomes
+  // unknown; the crossed one sits at its limit so the next interval is judged
+  // afresh. Otherwise a known bound beyond a limit is narrowed to it.
   always @* begin
     if (overdue) begin
       lo_judged = lim_hi;
-      hi_judged = lim_hi;
+      hi_judged = HI_UNKNOWN;
     end else if (excess) begin
-      lo_judged = lim_lo;
+      lo_judged = LO_UNKNOWN;
       hi_judged = lim_lo;
     end else begin
-      lo_judged = (lo_moved < lim_lo) ? lim_lo : lo_moved;
-      hi_judged = (hi_moved > lim_hi) ? lim_hi : hi_moved;
+      lo_judged = (lo_known && (lo_moved < lim_lo)) ? lim_lo : lo_moved;
+      hi_judged = (hi_known && (hi_moved > lim_hi)) ? lim_hi : hi_moved;
     end
   end
 
+  // OVERDUE needs a known least bound and leaves it known; EXCESS likewise.
+  assign lo_judged_known = lo_known && !excess;
+  assign hi_judged_known = hi_known && !overdue;
+
   // The controller's debt lies in [lo - 1, hi] on the auditor's count; at the
   // start of service the judged range is already the controller's, and a
-  // legal controller holds at most the postponement limit (lim_hi - 1).
-  assign ctrl_lo = start ? lo_judged : lo_judged - DEBT_ONE;
+  // legal controller holds at most the postponement limit (lim_hi - 1). Both
+  // bounds are known at the start of service, since the wait began at a
+  // device reset; elsewhere an unknown least bound keeps its marker.
+  assign ctrl_lo = start ? lo_judged : lo_judged_known ? lo_judged - DEBT_ONE : LO_UNKNOWN;
   assign ctrl_hi = (start && (hi_judged == lim_hi)) ? lim_hi - DEBT_ONE : hi_judged;
 
   // Floor the low end and ceil the high end when going to a coarser mode, so
@@ -137,15 +164,19 @@ module dra_debt_bounds #(
   assign hi_ceil_base = ctrl_hi_wide + ceil_add;
   assign lo_scaled = scale_up ? (ctrl_lo_wide <<< scale_by) : (ctrl_lo_wide >>> scale_by);
   assign hi_scaled = scale_up ? (ctrl_hi_wide <<< scale_by) : (hi_ceil_base >>> scale_by);
-  assign lo_rescaled = (lo_scaled < new_lo_wide) ? new_lo_wide
+  // An apply takes the controller as legal, as at a late attach: an unknown
+  // bound becomes the new setting's limit on its side.
+  assign lo_rescaled = (!lo_judged_known || (lo_scaled < new_lo_wide)) ? new_lo_wide
                      : (lo_scaled > new_hi_wide) ? new_hi_wide : lo_scaled;
-  assign hi_rescaled = (hi_scaled < new_lo_wide) ? new_lo_wide
-                     : (hi_scaled > new_hi_wide) ? new_hi_wide : hi_scaled;
+  assign hi_rescaled = (!hi_judged_known || (hi_scaled > new_hi_wide)) ? new_hi_wide
+                     : (hi_scaled < new_lo_wide) ? new_lo_wide : hi_scaled;
 
   // A device reset makes the debt 0 until the start of service, which keeps
   // the controller's range while the timer restarts; an apply restarts from
-  // the full range when nothing was tracked before.
+  // the full range when nothing was tracked before. Only the tracking row can
+  // leave a bound unknown.
   always @* begin
+    known_next = 1'b1;
     if (dev_reset) begin
       lo_next = DEBT_ZERO;
       hi_next = DEBT_ZERO;
@@ -165,8 +196,9 @@ module dra_debt_bounds #(
       lo_next = ctrl_lo;
       hi_next = ctrl_hi;
     end else if (tracking) begin
-      lo_next = lo_judged;
-      hi_next = hi_judged;
+      lo_next    = lo_judged;
+      hi_next    = hi_judged;
+      known_next = lo_judged_known && hi_judged_known;
     end else begin
       lo_next = DEBT_ZERO;
       hi_next = DEBT_ZERO;
@@ -184,7 +216,7 @@ module dra_debt_bounds #(
     end else begin
       lo_reg      <= lo_next;
       hi_reg      <= hi_next;
-      exact_reg   <= tracking_next && (lo_next == hi_next);
+      exact_reg   <= tracking_next && known_next && (lo_next == hi_next);
       waiting_reg <= waiting_next;
     end
   end

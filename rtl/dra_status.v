@@ -51,7 +51,8 @@ module dra_status #(
   localparam [TS_W-1:0] TS_ONE = {{(TS_W - 1) {1'b0}}, 1'b1};
   localparam [BA_W-1:0] BANK_ZERO = {BA_W{1'b0}};
   localparam [DEBT_W-1:0] DEBT_ZERO = {DEBT_W{1'b0}};
-  // No tracked debt reaches the most negative value: it reads "nothing seen".
+  // No known debt reaches the most negative value: it reads "nothing seen",
+  // and it is also the marker of an unknown least bound.
   localparam [DEBT_W-1:0] DEBT_NONE = {1'b1, {(DEBT_W - 1) {1'b0}}};
   // The worst debt rescaled to a finer mode grows by up to the largest factor
   // before it saturates to the range of a debt value.
@@ -135,7 +136,9 @@ module dra_status #(
     err_sticky_next = err_raised | (clear_sticky ? {DRA_ERR_CLASSES{1'b0}} : err_sticky_reg);
   end
 
-  // The worst debt is the largest provable count since the last clear.
+  // The worst debt is the largest provable count since the last clear. An
+  // unknown least bound arrives as its marker, the same value as NONE, so a
+  // cycle with no least debt known adds nothing, even at a clear.
   assign worst_take = tracking && ($signed(lo_raw) > $signed(worst_reg));
 
   always @* begin
