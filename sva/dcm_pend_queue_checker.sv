@@ -230,15 +230,19 @@ module dcm_pend_queue_checker #(
         live_mask
     );
 
+  // The report takes a finished slot, or the slot finishing in this cycle's
+  // step 2: its last beat or its missed beat.
   a_release_only_finished :
   assert property (@(posedge clk) disable iff (!checking) $onehot0(
       slot_release
-  ) && (slot_release & ~(finished_mask | slot_complete)) == '0)
+  ) && (slot_release & ~(finished_mask | slot_complete | slot_incomplete)) == '0)
   else
     $error(
-        "slot_release %b not one finished or completing slot (finished %b)",
+        "slot_release %b: not one slot finished %b, completing %b or missing its beat %b",
         slot_release,
-        finished_mask
+        finished_mask,
+        slot_complete,
+        slot_incomplete
     );
 
   a_incomplete_event :

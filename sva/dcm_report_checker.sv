@@ -1,7 +1,7 @@
 // dcm_report_checker: bound assertions on the report register. Valid/ready
-// stability, selection (completing slot first, else the oldest finished one),
-// one-hot release, outcome and reason coherent, payload taken from the chosen
-// slot, and no X on m_txn_valid once reset.
+// stability, selection (the slot finishing now, by its last beat or a missed
+// beat, first, else the oldest finished one), one-hot release, outcome and
+// reason coherent, payload taken from the chosen slot, no X once reset.
 module dcm_report_checker #(
     parameter int PEND_DEPTH = 8,
     parameter int BA_W       = 4,
@@ -25,6 +25,7 @@ module dcm_report_checker #(
     input logic [      PEND_DEPTH*TS_W-1:0] slot_end_ts_flat,
     input logic [PEND_DEPTH*PEND_DEPTH-1:0] slot_older_flat,
     input logic [           PEND_DEPTH-1:0] slot_complete,
+    input logic [           PEND_DEPTH-1:0] slot_incomplete,
     input logic                             m_txn_valid,
     input logic                             m_txn_ready,
     input logic                             m_txn_outcome,
@@ -118,10 +119,17 @@ module dcm_report_checker #(
     end
   end
 
-  wire bypass = slot_complete != '0;
+  // The slot finishing in this cycle's step 2 (its last beat, else its missed
+  // beat) bypasses its life register: reported as it finishes, stamped now.
+  wire [PEND_DEPTH-1:0] finishing_now = slot_complete | slot_incomplete;
+  wire bypass = finishing_now != '0;
+  wire bypass_complete = slot_complete != '0;
+  wire bypass_missed = !bypass_complete && (slot_incomplete != '0);
+  wire [PEND_DEPTH-1:0] bypass_slot = bypass_complete ? slot_complete : slot_incomplete;
   wire [TS_W-1:0] expect_end_ts = bypass ? ts_now : rel_end_ts;
-  wire expect_abandoned = !bypass && rel_abandoned;
-  wire [REASON_W-1:0] expect_reason = expect_abandoned ? rel_reason : REASON_NONE;
+  wire expect_abandoned = bypass ? bypass_missed : rel_abandoned;
+  wire [REASON_W-1:0] expect_reason = bypass_missed ? REASON_DATA_INCOMPLETE :
+      (!bypass && rel_abandoned) ? rel_reason : REASON_NONE;
 
   a_hold_while_stalled :
   assert property (@(posedge clk) disable iff (!checking)
@@ -159,18 +167,20 @@ module dcm_report_checker #(
       (slot_release != '0) == rpt_load && (!rpt_load || can_load))
   else $error("slot_release %b, rpt_load %0b, can_load %0b", slot_release, rpt_load, can_load);
 
-  // A LIVE transaction is never published, unless it completes now.
+  // A LIVE transaction is never published, unless it finishes now (its last
+  // beat or its missed beat).
   a_never_from_live :
   assert property (@(posedge clk) disable iff (!checking)
-      (slot_release & live_mask & ~slot_complete) == '0 &&
+      (slot_release & live_mask & ~finishing_now) == '0 &&
       (slot_release & ~live_mask & ~finished_mask) == '0)
   else
     $error(
-        "report taken from slot %b, live %b, finished %b, completing %b",
+        "report taken from slot %b, live %b, finished %b, completing %b, missing its beat %b",
         slot_release,
         live_mask,
         finished_mask,
-        slot_complete
+        slot_complete,
+        slot_incomplete
     );
 
   a_load_when_work :
@@ -178,17 +188,24 @@ module dcm_report_checker #(
       rpt_load == (can_load && (bypass || finished_mask != '0)))
   else
     $error(
-        "rpt_load %0b with can_load %0b, completing %b, finished %b",
+        "rpt_load %0b with can_load %0b, completing %b, missing its beat %b, finished %b",
         rpt_load,
         can_load,
         slot_complete,
+        slot_incomplete,
         finished_mask
     );
 
   a_bypass_first :
   assert property (@(posedge clk) disable iff (!checking)
-      can_load && bypass |-> slot_release == slot_complete)
-  else $error("completing slot %b not taken first, took %b", slot_complete, slot_release);
+      can_load && bypass |-> slot_release == bypass_slot)
+  else
+    $error(
+        "slot finishing now not taken first: completing %b, missing its beat %b, took %b",
+        slot_complete,
+        slot_incomplete,
+        slot_release
+    );
 
   a_oldest_first :
   assert property (@(posedge clk) disable iff (!checking)
@@ -198,7 +215,7 @@ module dcm_report_checker #(
   a_abandoned_flag :
   assert property (@(posedge clk) disable iff (!checking)
       rpt_abandoned == (rpt_load && expect_abandoned))
-  else $error("rpt_abandoned %0b wrong", rpt_abandoned);
+  else $error("rpt_abandoned %0b, expected %0b", rpt_abandoned, rpt_load && expect_abandoned);
 
   a_load_payload :
   assert property (@(posedge clk) disable iff (!checking)

@@ -44,6 +44,7 @@ module dcm_pend_queue_props #(
   logic   [      BS_W-1:0] past_bank_state_reg;
   logic                    past_rst_n_reg;
   logic   [PEND_DEPTH-1:0] past_may_live_reg;
+  logic   [PEND_DEPTH-1:0] past_release_reg;
 
   logic   [PEND_DEPTH-1:0] free_mask;
   logic   [PEND_DEPTH-1:0] live_mask;
@@ -81,6 +82,7 @@ module dcm_pend_queue_props #(
     past_bank_state_reg <= cmd_bank_state;
     past_rst_n_reg      <= rst_n;
     past_may_live_reg   <= (dev_reset ? '0 : (live_mask & ~verdict)) | alloc_live;
+    past_release_reg    <= slot_release;
   end
 
   wire cmd_is_col = !dev_reset && ((cmd_kind == CMD_READ) || (cmd_kind == CMD_WRITE));
@@ -97,10 +99,10 @@ module dcm_pend_queue_props #(
   end
 
   // What the report guarantees: at most one release, of a finished slot or of
-  // the slot completing now.
+  // the slot finishing now (its last beat or its missed beat).
   always_comb begin
     assume (((slot_release & (slot_release - 1'b1)) == '0));
-    assume ((slot_release & ~(finished_mask | slot_complete)) == '0);
+    assume ((slot_release & ~(finished_mask | slot_complete | slot_incomplete)) == '0);
   end
 
   // What the bank tracker guarantees (dcm_bank_tracker_props): an
@@ -152,6 +154,11 @@ module dcm_pend_queue_props #(
   // per cycle.
   a_one_alloc :
   assert property (@(posedge clk) !past_chk_reg || ((allocated & (allocated - 1'b1)) == '0));
+
+  // Mirrors a_release_frees: a released slot is FREE next cycle, whatever
+  // else happened to it in that cycle (a last beat or a missed beat too).
+  a_release_frees :
+  assert property (@(posedge clk) !past_chk_reg || ((past_release_reg & ~free_mask) == '0));
 
   // Mirrors a_reason_matches_life in part: ABANDONED always with a reason,
   // DONE never with one. The report relies on it.

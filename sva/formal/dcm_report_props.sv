@@ -1,6 +1,7 @@
 // dcm_report_props: one-expression properties of the report unit for
-// SymbiYosys, with the pending queue's reason invariant assumed on the slot
-// inputs. Each names the checker property it mirrors.
+// SymbiYosys, with the pending queue's reason invariant and the framer's
+// one-hot verdicts on LIVE slots assumed. Each names the checker property it
+// mirrors.
 module dcm_report_props #(
     parameter int PEND_DEPTH = 8,
     parameter int BA_W       = 4,
@@ -10,8 +11,11 @@ module dcm_report_props #(
 ) (
     input logic                    clk,
     input logic                    rst_n,
+    input logic [        TS_W-1:0] ts_now,
     input logic [PEND_DEPTH*2-1:0] slot_life_flat,
     input logic [PEND_DEPTH*4-1:0] slot_reason_flat,
+    input logic [  PEND_DEPTH-1:0] slot_complete,
+    input logic [  PEND_DEPTH-1:0] slot_incomplete,
     input logic                    m_txn_valid,
     input logic                    m_txn_ready,
     input logic                    m_txn_outcome,
@@ -24,7 +28,10 @@ module dcm_report_props #(
     input logic [             2:0] m_txn_burst_len,
     input logic [             1:0] m_txn_burst_flag,
     input logic [        TS_W-1:0] m_txn_issue_ts,
-    input logic [        TS_W-1:0] m_txn_end_ts
+    input logic [        TS_W-1:0] m_txn_end_ts,
+    input logic [  PEND_DEPTH-1:0] slot_release,
+    input logic                    rpt_load,
+    input logic                    rpt_abandoned
 );
 
   `include "dcm_defs.vh"
@@ -40,6 +47,30 @@ module dcm_report_props #(
   /* verilator lint_on PROCASSINIT */
   logic past_stall_reg;
   logic [PAYLOAD_W-1:0] past_payload_reg;
+  logic past_now_load_reg;
+  logic past_now_complete_reg;
+  logic [TS_W-1:0] past_ts_reg;
+
+  logic [PEND_DEPTH-1:0] live_mask;
+  logic [PEND_DEPTH-1:0] finished_mask;
+  logic [PEND_DEPTH-1:0] abandoned_mask;
+  integer slot_idx;
+  always_comb begin
+    for (slot_idx = 0; slot_idx < PEND_DEPTH; slot_idx++) begin
+      live_mask[slot_idx] = slot_life_flat[slot_idx*LIFE_W+:LIFE_W] == LIFE_LIVE;
+      finished_mask[slot_idx] = slot_life_flat[slot_idx*LIFE_W+:LIFE_W] >= LIFE_DONE;
+      abandoned_mask[slot_idx] = slot_life_flat[slot_idx*LIFE_W+:LIFE_W] == LIFE_ABANDONED;
+    end
+  end
+
+  // The slot finishing in step 2 (its last beat, else its missed beat) is
+  // taken first, reported as it finishes and stamped now.
+  wire [PEND_DEPTH-1:0] verdict = slot_complete | slot_incomplete;
+  wire bypass_complete = slot_complete != '0;
+  wire bypass_missed = !bypass_complete && (slot_incomplete != '0);
+  wire [PEND_DEPTH-1:0] bypass_slot = bypass_complete ? slot_complete : slot_incomplete;
+  wire can_load = !m_txn_valid || m_txn_ready;
+  wire expect_abandoned = (verdict != '0) ? bypass_missed : ((slot_release & abandoned_mask) != '0);
 
   wire [PAYLOAD_W-1:0] payload = {
     m_txn_outcome,
@@ -56,10 +87,13 @@ module dcm_report_props #(
   };
 
   always_ff @(posedge clk) begin
-    init_reg         <= 1'b0;
-    past_chk_reg     <= !init_reg && rst_n;
-    past_stall_reg   <= m_txn_valid && !m_txn_ready;
-    past_payload_reg <= payload;
+    init_reg              <= 1'b0;
+    past_chk_reg          <= !init_reg && rst_n;
+    past_stall_reg        <= m_txn_valid && !m_txn_ready;
+    past_payload_reg      <= payload;
+    past_now_load_reg     <= rpt_load && (verdict != '0);
+    past_now_complete_reg <= bypass_complete;
+    past_ts_reg           <= ts_now;
   end
 
   // What the pending queue guarantees (its a_reason_matches_life, proved in
@@ -74,8 +108,13 @@ module dcm_report_props #(
     end
   endgenerate
 
+  // What the framer guarantees (dcm_pend_queue_props assumes the same):
+  // strobe verdicts are one-hot or zero (x & (x - 1) == 0, as read_slang
+  // takes no $onehot0) and fall only on a LIVE slot.
   always_comb begin
     if (init_reg) assume (!rst_n);
+    assume ((verdict & (verdict - 1'b1)) == '0);
+    assume ((verdict & ~live_mask) == '0);
   end
 
   // Mirrors a_hold_while_stalled.
@@ -87,6 +126,36 @@ module dcm_report_props #(
   a_abandoned_has_reason :
   assert property (@(posedge clk) init_reg || !rst_n || !m_txn_valid ||
       (m_txn_outcome != OUTCOME_ABANDONED) || (m_txn_reason != REASON_NONE));
+
+  // Mirrors a_never_from_live.
+  a_never_from_live :
+  assert property (@(posedge clk) init_reg || !rst_n ||
+      (((slot_release & live_mask & ~verdict) == '0) &&
+      ((slot_release & ~live_mask & ~finished_mask) == '0)));
+
+  // Mirrors a_load_when_work: the register is never left empty while a
+  // finished or finishing transaction could load.
+  a_load_when_work :
+  assert property (@(posedge clk) init_reg || !rst_n ||
+      (rpt_load == (can_load && ((verdict != '0) || (finished_mask != '0)))));
+
+  // Mirrors a_bypass_first.
+  a_bypass_first :
+  assert property (@(posedge clk) init_reg || !rst_n || !can_load || (verdict == '0) ||
+      (slot_release == bypass_slot));
+
+  // Mirrors a_abandoned_flag.
+  a_abandoned_flag :
+  assert property (@(posedge clk) init_reg || !rst_n ||
+      (rpt_abandoned == (rpt_load && expect_abandoned)));
+
+  // Mirrors a_load_payload for the slot finishing now: complete with reason
+  // NONE, or abandoned DATA_INCOMPLETE by a missed beat; end stamp = ts_now.
+  a_bypass_payload :
+  assert property (@(posedge clk) !past_chk_reg || !past_now_load_reg || (m_txn_valid &&
+      (m_txn_outcome == (past_now_complete_reg ? OUTCOME_COMPLETE : OUTCOME_ABANDONED)) &&
+      (m_txn_reason == (past_now_complete_reg ? REASON_NONE : REASON_DATA_INCOMPLETE)) &&
+      (m_txn_end_ts == past_ts_reg)));
 
   // Mirrors a_complete_no_reason.
   a_complete_no_reason :

@@ -204,6 +204,7 @@ module tb_dcm_pend_queue #(
   logic [BA_W-1:0] seen_incomplete_bank;
   logic [PEND_DEPTH-1:0] seen_release;
   bit seen_bypass;
+  bit seen_missed_release;
   longint seen_ts;
 
   typedef struct {
@@ -356,13 +357,15 @@ module tb_dcm_pend_queue #(
           end else if (m_end[s] == 0) complete_v[s] = 1'b1;
         end
 
-    // The report's choice: the completing slot first, else the oldest
-    // finished one; nothing while the output register is stalled.
+    // The report's choice: the slot finishing now first (its last beat,
+    // else its missed beat), else the oldest finished one; nothing while the
+    // output register is stalled.
     release_v = '0;
     if (st.force_release != '0) release_v = st.force_release;
     else if (st.can_load) begin
       oldest = oldest_finished();
       if (complete_v != '0) release_v = complete_v;
+      else if (incomplete_v != '0) release_v = incomplete_v;
       else if (oldest >= 0) release_v[oldest] = 1'b1;
     end
 
@@ -432,6 +435,7 @@ module tb_dcm_pend_queue #(
     seen_incomplete_bank = incomplete_bank;
     seen_release = release_v;
     seen_bypass = ((release_v & complete_v) != '0);
+    seen_missed_release = ((release_v & incomplete_v) != '0);
     seen_ts = ts_model;
 
     if (model_valid && !st.rst) begin
@@ -740,6 +744,29 @@ module tb_dcm_pend_queue #(
     expect_eq("directed incomplete_bank", 64'(seen_incomplete_bank), 64'd4);
     expect_life(0, L_ABANDONED, RSN_DATA_INCOMPLETE);
     drain();
+    // Missed beat and captured by the report in the same cycle (the report
+    // loads a missed beat at once): FREE next cycle, and occupancy counts
+    // only the finished slot left beside it. Slot 1 is finished at once
+    // (CLOSED bank) and stays, the report being stalled.
+    step(col_stim(K_READ, 4, 5, BANK_OPEN, 4));
+    step(col_stim(K_READ, 5, 6, BANK_CLOSED, 0));
+    step(idle_stim());
+    expect_eq("directed occupancy before the missed beat", 64'(occupancy), 64'd2);
+    st = idle_stim();
+    st.miss = 1'b1;
+    st.force_release = 'b001;
+    step(st);
+    expect_eq("directed missed beat released, incomplete_evt", 64'(seen_incomplete), 64'd1);
+    expect_eq("directed missed beat released, incomplete_bank", 64'(seen_incomplete_bank), 64'd4);
+    expect_life(0, L_FREE, RSN_NONE);
+    expect_life(1, L_ABANDONED, RSN_CLOSED_BANK);
+    expect_eq("directed occupancy after the missed beat release", 64'(occupancy), 64'd1);
+    expect_eq("directed slot_live after the missed beat release", 64'(slot_live), 64'd0);
+    // The freed slot is the lowest FREE one again.
+    step(col_stim(K_WRITE, 6, 7, BANK_OPEN, 6));
+    expect_eq("directed reuse of the missed beat's slot", 64'(seen_alloc_live), 64'b001);
+    expect_eq("directed occupancy after reuse", 64'(occupancy), 64'd2);
+    drain();
     // PRECHARGE abandons only LIVE slots of its bank; finished slots on that
     // bank keep their life and reason. Latency 8 keeps the windows away.
     set_mode(idle_stim(), R_KNOWN, 1, 8, 8);
@@ -942,6 +969,7 @@ module tb_dcm_pend_queue #(
   int cov_overflow;
   int cov_conflict;
   int cov_bypass;
+  int cov_missed_release;
   int cov_incomplete;
   int cov_full;
 
@@ -966,6 +994,7 @@ module tb_dcm_pend_queue #(
     cov_overflow = 0;
     cov_conflict = 0;
     cov_bypass = 0;
+    cov_missed_release = 0;
     cov_incomplete = 0;
     cov_full = 0;
     // The directed cases use four slots; a smaller queue cannot run them.
@@ -1026,12 +1055,14 @@ module tb_dcm_pend_queue #(
         if (seen_incomplete === 1'b1) cov_incomplete++;
         if (count_used() == PEND_DEPTH) cov_full++;
         if (seen_bypass) cov_bypass++;
+        if (seen_missed_release) cov_missed_release++;
       end
     end
     $display(
-        "[tb_dcm_pend_queue] random coverage: overflow=%0d conflict=%0d incomplete=%0d full=%0d bypass=%0d",
-        cov_overflow, cov_conflict, cov_incomplete, cov_full, cov_bypass);
-    if (cov_overflow == 0 || cov_conflict == 0 || cov_incomplete == 0 || cov_bypass == 0) begin
+        "[tb_dcm_pend_queue] random coverage: overflow=%0d conflict=%0d incomplete=%0d full=%0d bypass=%0d missed-release=%0d",
+        cov_overflow, cov_conflict, cov_incomplete, cov_full, cov_bypass, cov_missed_release);
+    if (cov_overflow == 0 || cov_conflict == 0 || cov_incomplete == 0 || cov_bypass == 0 ||
+        cov_missed_release == 0) begin
       $display("TEST FAILED: tb_dcm_pend_queue random phase missed a case");
       $fatal(1);
     end

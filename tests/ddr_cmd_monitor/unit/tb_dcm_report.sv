@@ -1,6 +1,6 @@
-// Unit bench for dcm_report: a small queue model drives the slot inputs as a
-// consistent queue would; the output register, the selection, the slot
-// release and the report events are checked every cycle against a model.
+// Unit bench for dcm_report: a small queue model drives the slot inputs and
+// the framer's verdicts (last beat, missed beat) as a consistent queue would;
+// output register, selection, release and events are checked every cycle.
 module tb_dcm_report #(
     parameter int PEND_DEPTH = 8,
     parameter int BANKS      = 16,
@@ -48,6 +48,7 @@ module tb_dcm_report #(
   logic [      PEND_DEPTH*TS_W-1:0] slot_end_ts_flat;
   logic [PEND_DEPTH*PEND_DEPTH-1:0] slot_older_flat;
   logic [           PEND_DEPTH-1:0] slot_complete;
+  logic [           PEND_DEPTH-1:0] slot_incomplete;
   logic                             m_txn_valid;
   logic                             m_txn_ready;
   logic                             m_txn_outcome;
@@ -88,6 +89,7 @@ module tb_dcm_report #(
       .slot_end_ts_flat   (slot_end_ts_flat),
       .slot_older_flat    (slot_older_flat),
       .slot_complete      (slot_complete),
+      .slot_incomplete    (slot_incomplete),
       .m_txn_valid        (m_txn_valid),
       .m_txn_ready        (m_txn_ready),
       .m_txn_outcome      (m_txn_outcome),
@@ -189,6 +191,9 @@ module tb_dcm_report #(
     int alloc_burst_res;
     // Last beat of one LIVE slot (-1: none).
     int complete_slot;
+    // Missed beat of one LIVE slot (-1: none); never with a last beat, since
+    // only one window is active.
+    int incomplete_slot;
     // LIVE slots abandoned in this cycle, with their reason.
     logic [PEND_DEPTH-1:0] abandon_mask;
     int abandon_reason;
@@ -209,6 +214,7 @@ module tb_dcm_report #(
     st.alloc_bl = 1;
     st.alloc_burst_res = R_KNOWN;
     st.complete_slot = -1;
+    st.incomplete_slot = -1;
     st.abandon_mask = '0;
     st.abandon_reason = RSN_NONE;
     return st;
@@ -241,7 +247,8 @@ module tb_dcm_report #(
   // (a FREE slot's fields, a LIVE slot's end stamp, the reason of a slot not
   // ABANDONED, age bits of pairs with a FREE slot) carry random values, so
   // the report cannot lean on them.
-  task automatic drive_slots(input logic [PEND_DEPTH-1:0] complete_v);
+  task automatic drive_slots(input logic [PEND_DEPTH-1:0] complete_v,
+                             input logic [PEND_DEPTH-1:0] incomplete_v);
     for (int s = 0; s < PEND_DEPTH; s++) begin
       bit used = (q_life[s] != L_FREE);
       slot_life_flat[s*2+:2] = 2'(q_life[s]);
@@ -261,7 +268,8 @@ module tb_dcm_report #(
       else if (used && q_life[j] != L_FREE) slot_older_flat[s*PEND_DEPTH+j] = (q_seq[j] < q_seq[s]);
       else slot_older_flat[s*PEND_DEPTH+j] = coin();
     end
-    slot_complete = complete_v;
+    slot_complete   = complete_v;
+    slot_incomplete = incomplete_v;
   endtask
 
   task automatic check_registered();
@@ -285,10 +293,12 @@ module tb_dcm_report #(
   // cycle engine below so that the simulator builds its body once.
   task automatic do_cycle(input stim_t st);
     logic [PEND_DEPTH-1:0] complete_v;
+    logic [PEND_DEPTH-1:0] incomplete_v;
     logic [PEND_DEPTH-1:0] release_v;
     bit can_load;
     int sel;
     bit sel_bypass;
+    bit sel_missed;
     int target;
 
     cycle_no++;
@@ -296,20 +306,28 @@ module tb_dcm_report #(
 
     complete_v = '0;
     if (st.complete_slot >= 0) complete_v[st.complete_slot] = 1'b1;
+    incomplete_v = '0;
+    if (st.incomplete_slot >= 0) incomplete_v[st.incomplete_slot] = 1'b1;
     rst_n = !st.rst;
     ts_now = TS_W'(ts_model);
     m_txn_ready = st.ready;
-    drive_slots(complete_v);
+    drive_slots(complete_v, incomplete_v);
 
-    // Selection, from the "Report" section: the completing slot first, else
-    // the oldest finished slot, only when the register can load.
+    // Selection, from the "Report" section: the slot finishing in this cycle
+    // first (completing, else abandoned by its missed beat), else the oldest
+    // finished slot, only when the register can load.
     can_load = !r_valid || st.ready;
     sel = -1;
     sel_bypass = 1'b0;
+    sel_missed = 1'b0;
     if (can_load) begin
       if (st.complete_slot >= 0) begin
         sel = st.complete_slot;
         sel_bypass = 1'b1;
+      end else if (st.incomplete_slot >= 0) begin
+        sel = st.incomplete_slot;
+        sel_bypass = 1'b1;
+        sel_missed = 1'b1;
       end else sel = oldest_finished();
     end
     release_v = '0;
@@ -325,7 +343,7 @@ module tb_dcm_report #(
       expect_eq("slot_release", 64'(slot_release), 64'(release_v));
       expect_eq("rpt_load", 64'(rpt_load), 64'(sel >= 0));
       expect_eq("rpt_abandoned", 64'(rpt_abandoned),
-                64'(sel >= 0 && !sel_bypass && q_life[sel] == L_ABANDONED));
+                64'(sel >= 0 && (sel_missed || (!sel_bypass && q_life[sel] == L_ABANDONED))));
     end
 
     // The output register.
@@ -333,8 +351,8 @@ module tb_dcm_report #(
     else if (can_load) begin
       r_valid = (sel >= 0);
       if (sel >= 0) begin
-        r_outcome = (!sel_bypass && q_life[sel] == L_ABANDONED) ? 1 : 0;
-        r_reason = (r_outcome != 0) ? q_reason[sel] : RSN_NONE;
+        r_outcome = (sel_missed || (!sel_bypass && q_life[sel] == L_ABANDONED)) ? 1 : 0;
+        r_reason = sel_missed ? RSN_DATA_INCOMPLETE : (r_outcome != 0) ? q_reason[sel] : RSN_NONE;
         r_dir = q_dir[sel];
         r_bank = q_bank[sel];
         r_row = q_row[sel];
@@ -347,7 +365,8 @@ module tb_dcm_report #(
       end
     end
 
-    // The queue: release, complete, abandon, allocate; monitor reset first.
+    // The queue: release, complete, missed beat, abandon, allocate; monitor
+    // reset first.
     if (st.rst) begin
       for (int s = 0; s < PEND_DEPTH; s++) q_life[s] = L_FREE;
       ts_model = 0;
@@ -358,6 +377,10 @@ module tb_dcm_report #(
         if (release_v[s]) q_life[s] = L_FREE;
         else if (complete_v[s]) begin
           q_life[s]   = L_DONE;
+          q_end_ts[s] = ts_model;
+        end else if (incomplete_v[s]) begin
+          q_life[s]   = L_ABANDONED;
+          q_reason[s] = RSN_DATA_INCOMPLETE;
           q_end_ts[s] = ts_model;
         end else if (st.abandon_mask[s] && q_life[s] == L_LIVE) begin
           q_life[s]   = L_ABANDONED;
@@ -427,6 +450,13 @@ module tb_dcm_report #(
     stim_t st = idle_stim();
     st.ready = ready;
     st.complete_slot = slot;
+    return st;
+  endfunction
+
+  function automatic stim_t incomplete_stim(input bit ready, input int slot);
+    stim_t st = idle_stim();
+    st.ready = ready;
+    st.incomplete_slot = slot;
     return st;
   endfunction
 
@@ -552,12 +582,119 @@ module tb_dcm_report #(
     expect_eq("directed nothing after reset", 64'(m_txn_valid), 64'd0);
   endtask
 
+  // A missed beat is loaded in its own cycle, as a last beat is, when nothing
+  // completes then; else it waits in its slot as ABANDONED like any other.
+  task automatic test_missed_beat();
+    stim_t st;
+    logic [TS_W-1:0] alloc_ts;
+    logic [TS_W-1:0] missed_ts;
+    logic [TS_W-1:0] complete_ts;
+    $display("[tb_dcm_report] missed beat: loaded in its own cycle, first, kept while stalled");
+    // Alone: slot 0 misses its beat with nothing else finished and the
+    // register empty: it loads in that cycle, stamped now, and is released.
+    step(alloc_stim(1'b1, 1'b1, RSN_NONE, 40));
+    alloc_ts = TS_W'(seen_ts);
+    expect_eq("directed missed alone, nothing before", 64'(m_txn_valid), 64'd0);
+    step(incomplete_stim(1'b1, 0));
+    expect_eq("directed missed alone load", 64'(seen_load), 64'd1);
+    expect_eq("directed missed alone release", 64'(seen_release), 64'b1);
+    expect_eq("directed missed alone abandoned", 64'(seen_abandoned), 64'd1);
+    expect_report(40, 1, RSN_DATA_INCOMPLETE);
+    expect_eq("directed missed alone end ts", 64'(m_txn_end_ts), 64'(TS_W'(seen_ts)));
+    expect_eq("directed missed alone issue ts", 64'(m_txn_issue_ts), 64'(alloc_ts));
+    expect_eq("directed missed alone dir", 64'(m_txn_dir), 64'(40 % 2));
+    expect_eq("directed missed alone bank", 64'(m_txn_bank), 64'(40 % BANKS));
+    expect_eq("directed missed alone row", 64'(m_txn_row), 64'h1000 + 64'd40);
+    expect_eq("directed missed alone row flag", 64'(m_txn_row_flag), 64'(R_KNOWN));
+    expect_eq("directed missed alone burst code", 64'(m_txn_burst_len), 64'(1 + 40 % 4));
+    expect_eq("directed missed alone burst flag", 64'(m_txn_burst_flag), 64'(R_CONFIG));
+    step(idle_stim());
+    expect_eq("directed missed alone, nothing after", 64'(m_txn_valid), 64'd0);
+    expect_eq("directed missed alone, no second release", 64'(seen_release), 64'd0);
+    drain();
+
+    // Ahead of older finished slots. Slot 0 (col 50) loads into the empty
+    // register and the stall holds it; col 51 is finished in slot 1, col 52
+    // takes slot 0 again and completes during the stall, col 53 in slot 2.
+    // Ages: slot 1, slot 0, slot 2.
+    step(alloc_stim(1'b0, 1'b0, RSN_CLOSED_BANK, 50));
+    step(alloc_stim(1'b0, 1'b0, RSN_DATA_CONFLICT, 51));
+    expect_eq("directed first load", 64'(seen_release), 64'b001);
+    step(alloc_stim(1'b0, 1'b1, RSN_NONE, 52));
+    step(alloc_stim(1'b0, 1'b1, RSN_NONE, 53));
+    step(complete_stim(1'b0, 0));
+    expect_eq("directed completion held", 64'(seen_release), 64'd0);
+    expect_report(50, 1, RSN_CLOSED_BANK);
+    // Ready high: slot 2 misses its beat and goes first, at the edge that
+    // transfers col 50, ahead of the finished slots 1 and 0.
+    step(incomplete_stim(1'b1, 2));
+    expect_eq("directed missed first release", 64'(seen_release), 64'b100);
+    expect_eq("directed missed first load", 64'(seen_load), 64'd1);
+    expect_eq("directed missed first abandoned", 64'(seen_abandoned), 64'd1);
+    expect_report(53, 1, RSN_DATA_INCOMPLETE);
+    expect_eq("directed missed first end ts", 64'(m_txn_end_ts), 64'(TS_W'(seen_ts)));
+    step(idle_stim());
+    expect_eq("directed then oldest slot 1", 64'(seen_release), 64'b010);
+    expect_report(51, 1, RSN_DATA_CONFLICT);
+    step(idle_stim());
+    expect_eq("directed then slot 0", 64'(seen_release), 64'b001);
+    expect_report(52, 0, RSN_NONE);
+    step(idle_stim());
+    expect_eq("directed nothing left after missed first", 64'(m_txn_valid), 64'd0);
+    drain();
+
+    // During a stall: slot 1 (col 61, older) misses its beat and slot 0
+    // (col 62) completes while col 60 is held; both are kept, and col 61
+    // goes first as the oldest, with the stamp of its missed beat.
+    step(alloc_stim(1'b0, 1'b0, RSN_CLOSED_BANK, 60));
+    step(alloc_stim(1'b0, 1'b1, RSN_NONE, 61));
+    step(alloc_stim(1'b0, 1'b1, RSN_NONE, 62));
+    step(incomplete_stim(1'b0, 1));
+    missed_ts = TS_W'(seen_ts);
+    expect_eq("directed missed while stalled, no release", 64'(seen_release), 64'd0);
+    expect_eq("directed missed while stalled, no load", 64'(seen_load), 64'd0);
+    expect_report(60, 1, RSN_CLOSED_BANK);
+    step(complete_stim(1'b0, 0));
+    complete_ts = TS_W'(seen_ts);
+    expect_report(60, 1, RSN_CLOSED_BANK);
+    step(idle_stim());
+    expect_eq("directed kept missed beat released", 64'(seen_release), 64'b010);
+    expect_eq("directed kept missed beat abandoned", 64'(seen_abandoned), 64'd1);
+    expect_report(61, 1, RSN_DATA_INCOMPLETE);
+    expect_eq("directed kept missed beat end ts", 64'(m_txn_end_ts), 64'(missed_ts));
+    step(idle_stim());
+    expect_eq("directed kept completion released", 64'(seen_release), 64'b001);
+    expect_report(62, 0, RSN_NONE);
+    expect_eq("directed kept completion end ts", 64'(m_txn_end_ts), 64'(complete_ts));
+    drain();
+
+    // Monitor reset: a missed beat at an edge with rst_n low loads nothing.
+    // After it the time stamp restarts at 0, so a column command in the first
+    // cycle (stamp 0) that misses its beat in the next is stamped 1.
+    step(alloc_stim(1'b1, 1'b1, RSN_NONE, 70));
+    st = incomplete_stim(1'b1, 0);
+    st.rst = 1'b1;
+    step(st);
+    expect_eq("directed missed beat in reset, valid low", 64'(m_txn_valid), 64'd0);
+    step(alloc_stim(1'b1, 1'b1, RSN_NONE, 71));
+    expect_eq("directed first stamp after reset", 64'(seen_ts), 64'd0);
+    step(incomplete_stim(1'b1, 0));
+    expect_eq("directed missed after reset release", 64'(seen_release), 64'b1);
+    expect_report(71, 1, RSN_DATA_INCOMPLETE);
+    expect_eq("directed missed after reset end ts", 64'(m_txn_end_ts), 64'd1);
+    expect_eq("directed missed after reset issue ts", 64'(m_txn_issue_ts), 64'd0);
+    drain();
+  endtask
+
   // ------------------------------------------------------------- random phase
   int rst_left;
   bit stalled;
   int cov_bypass_over_finished;
   int cov_hold;
   int cov_loads;
+  int cov_missed_alone;
+  int cov_missed_over_finished;
+  int cov_missed_held;
 
   function automatic stim_t random_stim();
     stim_t st = idle_stim();
@@ -571,12 +708,17 @@ module tb_dcm_report #(
     if ($urandom_range(39, 0) == 0) stalled = !stalled;
     st.ready = stalled ? ($urandom_range(7, 0) == 0) : ($urandom_range(7, 0) != 0);
     for (int s = 0; s < PEND_DEPTH; s++) if (q_life[s] == L_LIVE) live_slots.push_back(s);
-    // At most one last beat per cycle: only one window is active.
-    if (live_slots.size() > 0 && $urandom_range(3, 0) == 0)
-      st.complete_slot = live_slots[$urandom_range(live_slots.size()-1, 0)];
+    // At most one last beat or missed beat per cycle: only one window is
+    // active.
+    if (live_slots.size() > 0 && $urandom_range(3, 0) == 0) begin
+      pick = live_slots[$urandom_range(live_slots.size()-1, 0)];
+      if ($urandom_range(3, 0) == 0) st.incomplete_slot = pick;
+      else st.complete_slot = pick;
+    end
     if ($urandom_range(9, 0) == 0) begin
       st.abandon_mask = PEND_DEPTH'($urandom());
       if (st.complete_slot >= 0) st.abandon_mask[st.complete_slot] = 1'b0;
+      if (st.incomplete_slot >= 0) st.abandon_mask[st.incomplete_slot] = 1'b0;
       pick = $urandom_range(4, 0);
       st.abandon_reason = (pick == 0) ? RSN_PRECHARGE : (pick == 1) ? RSN_PRECHARGE_ALL :
           (pick == 2) ? RSN_DEVICE_RESET : (pick == 3) ? RSN_ILLEGAL_CMD : RSN_DATA_INCOMPLETE;
@@ -627,6 +769,9 @@ module tb_dcm_report #(
     cov_bypass_over_finished = 0;
     cov_hold = 0;
     cov_loads = 0;
+    cov_missed_alone = 0;
+    cov_missed_over_finished = 0;
+    cov_missed_held = 0;
     for (int s = 0; s < PEND_DEPTH; s++) begin
       q_life[s] = L_FREE;
       q_reason[s] = 0;
@@ -662,12 +807,14 @@ module tb_dcm_report #(
     slot_end_ts_flat = '0;
     slot_older_flat = '0;
     slot_complete = '0;
+    slot_incomplete = '0;
     @(posedge clk);
     #1;
     monitor_reset(2);
     test_bypass_first();
     test_age_order();
     test_backpressure();
+    test_missed_beat();
 
     $display("[tb_dcm_report] random phase, seed %0d, %0d cycles", seed, RANDOM_CYCLES);
     monitor_reset(2);
@@ -676,12 +823,20 @@ module tb_dcm_report #(
       if (!st.rst && st.complete_slot >= 0 && (!r_valid || st.ready) && oldest_finished() >= 0)
         cov_bypass_over_finished++;
       if (!st.rst && r_valid && !st.ready) cov_hold++;
+      if (!st.rst && st.incomplete_slot >= 0) begin
+        if (r_valid && !st.ready) cov_missed_held++;
+        else if (oldest_finished() >= 0) cov_missed_over_finished++;
+        else cov_missed_alone++;
+      end
       step(st);
       if (!st.rst && seen_load === 1'b1) cov_loads++;
     end
-    $display("[tb_dcm_report] random coverage: loads=%0d holds=%0d bypass-over-finished=%0d",
-             cov_loads, cov_hold, cov_bypass_over_finished);
-    if (cov_loads == 0 || cov_hold == 0 || cov_bypass_over_finished == 0) begin
+    $display(
+        "[tb_dcm_report] random coverage: loads=%0d holds=%0d bypass-over-finished=%0d missed-alone=%0d missed-over-finished=%0d missed-held=%0d",
+        cov_loads, cov_hold, cov_bypass_over_finished, cov_missed_alone, cov_missed_over_finished,
+        cov_missed_held);
+    if (cov_loads == 0 || cov_hold == 0 || cov_bypass_over_finished == 0 ||
+        cov_missed_alone == 0 || cov_missed_over_finished == 0 || cov_missed_held == 0) begin
       $display("TEST FAILED: tb_dcm_report random phase missed a case");
       $fatal(1);
     end
