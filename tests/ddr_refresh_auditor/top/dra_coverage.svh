@@ -75,6 +75,15 @@ typedef enum int {
   CP_WORST_SATURATED,
   CP_WORST_NONE_KEPT,
   CP_APPLY_WITH_CLEAR,
+  CP_LO_UNKNOWN,
+  CP_HI_UNKNOWN,
+  CP_TICK_LO_UNKNOWN,
+  CP_TICK_HI_UNKNOWN,
+  CP_REFRESH_LO_UNKNOWN,
+  CP_REFRESH_HI_UNKNOWN,
+  CP_APPLY_LO_UNKNOWN,
+  CP_APPLY_HI_UNKNOWN,
+  CP_TICK_AND_REFRESH_UNKNOWN,
   CP_COUNT
 } dra_cover_e;
 
@@ -83,7 +92,7 @@ class dra_coverage;
   dra_cover_e point;
 
   covergroup cg_plan;
-    plan: coverpoint point {bins hit[] = {[CP_OVERDUE : CP_APPLY_WITH_CLEAR]};}
+    plan: coverpoint point {bins hit[] = {[CP_OVERDUE : CP_TICK_AND_REFRESH_UNKNOWN]};}
   endgroup
 
   function new();
@@ -161,6 +170,18 @@ class dra_coverage;
     hit(CP_WORST_SATURATED, ni.worst_saturated);
     hit(CP_WORST_NONE_KEPT, ni.apply && ni.worst_before_apply == RM_DEBT_NONE);
     hit(CP_APPLY_WITH_CLEAR, ni.apply && ni.clear);
+    // A bound unknown after a report, a tick and a REFRESH judged with it
+    // unknown (the other class not judged), and an apply that makes it known.
+    hit(CP_LO_UNKNOWN, ni.lo_unknown);
+    hit(CP_HI_UNKNOWN, ni.hi_unknown);
+    hit(CP_TICK_LO_UNKNOWN, ni.lo_unknown && ni.tick && ni.kind != RM_K_REFRESH);
+    hit(CP_TICK_HI_UNKNOWN, ni.hi_unknown && ni.tick && ni.kind != RM_K_REFRESH);
+    hit(CP_REFRESH_LO_UNKNOWN, ni.lo_unknown && !ni.tick && ni.kind == RM_K_REFRESH);
+    hit(CP_REFRESH_HI_UNKNOWN, ni.hi_unknown && !ni.tick && ni.kind == RM_K_REFRESH);
+    hit(CP_APPLY_LO_UNKNOWN, ni.apply_lo_unknown);
+    hit(CP_APPLY_HI_UNKNOWN, ni.apply_hi_unknown);
+    hit(CP_TICK_AND_REFRESH_UNKNOWN,
+        (ni.lo_unknown || ni.hi_unknown) && ni.tick && ni.kind == RM_K_REFRESH);
   endfunction
 
   // A change of a bank's state, or a state kept, counted once per cycle.

@@ -1,7 +1,8 @@
 // Reference model of ddr_refresh_auditor, written from the block specification
 // alone: from the pins sampled at each clock edge it predicts every output for
 // the following cycle. The debt is a set of hypotheses, one per value the
-// auditor-timer debt may have; the bounds are its least and greatest member.
+// auditor-timer debt may have; the bounds are its least and greatest member,
+// or the marker of an unknown bound where the set has no end on that side.
 
 // The hypothesis set and the model share this file, and the model's members are
 // read through handles, which the lint's used-signal analysis does not follow.
@@ -51,6 +52,10 @@ localparam int RM_DEBT_MIN = -33;
 localparam int RM_DEBT_MAX = 34;
 
 localparam int RM_DEBT_NONE = -(1 << (TB_DEBT_W - 1));
+// The markers of an unknown bound ("After a report"): the two ends of the
+// DEBT_W range; the least one is also the worst debt's NONE.
+localparam int RM_LO_UNKNOWN = -(1 << (TB_DEBT_W - 1));
+localparam int RM_HI_UNKNOWN = (1 << (TB_DEBT_W - 1)) - 1;
 localparam longint RM_CNT_MAX = (longint'(1) << TB_CNT_W) - 1;
 localparam longint RM_TS_MOD = longint'(1) << TB_TS_W;
 
@@ -137,21 +142,38 @@ typedef struct {
   bit worst_scaled_up;
   bit worst_rounded_up;
   bit worst_saturated;
+  bit lo_unknown;  // in force during the cycle
+  bit hi_unknown;
+  bit apply_lo_unknown;  // an apply took an unknown bound to the new limit
+  bit apply_hi_unknown;
 } dra_step_info_t;
 
 // The debt as a set of hypotheses (distinct values of the debt counted on the
-// auditor's timer), and the least and greatest of them.
+// auditor's timer), and the least and greatest of them. After a report the
+// set has no end on the side of the limit that was not crossed: every value
+// below its least member, or above its greatest, is a hypothesis too.
 class dra_debt_set;
   int members[$];
+  bit unbounded_below;  // no least debt known
+  bit unbounded_above;  // no greatest debt known
 
   function void set_one(int value);
     members.delete();
     members.push_back(value);
+    unbounded_below = 0;
+    unbounded_above = 0;
   endfunction
 
   function void set_range(int low, int high);
     members.delete();
     for (int v = low; v <= high; v++) members.push_back(v);
+    unbounded_below = 0;
+    unbounded_above = 0;
+  endfunction
+
+  // Both bounds known and equal.
+  function bit exact();
+    return !unbounded_below && !unbounded_above && least() == greatest();
   endfunction
 
   function void add(int value);
@@ -159,24 +181,31 @@ class dra_debt_set;
     members.push_back(value);
   endfunction
 
+  // The least debt, or the marker when there is none.
   function int least();
     int m = members[0];
+    if (unbounded_below) return RM_LO_UNKNOWN;
     foreach (members[i]) if (members[i] < m) m = members[i];
     return m;
   endfunction
 
+  // The greatest debt, or the marker when there is none.
   function int greatest();
     int m = members[0];
+    if (unbounded_above) return RM_HI_UNKNOWN;
     foreach (members[i]) if (members[i] > m) m = members[i];
     return m;
   endfunction
 
+  // Endless below, the set always holds a value at or under any limit.
   function bit all_above(int limit);
+    if (unbounded_below) return 0;
     foreach (members[i]) if (members[i] <= limit) return 0;
     return 1;
   endfunction
 
   function bit all_below(int limit);
+    if (unbounded_above) return 0;
     foreach (members[i]) if (members[i] >= limit) return 0;
     return 1;
   endfunction
@@ -378,17 +407,24 @@ class dra_ref_model;
     // The first REFRESH or ACTIVATE after a device reset starts the service.
     start = tracking && waiting && (cmd_ref || cmd_act);
     tick = tracking && !dev_reset && !waiting && timer == 0;
-    was_exact = tracking && debt.least() == debt.greatest();
+    was_exact = tracking && debt.exact();
+    ni.lo_unknown = tracking && debt.unbounded_below;
+    ni.hi_unknown = tracking && debt.unbounded_above;
+    // The wait began with a device reset, which leaves both bounds known.
+    if (start && (debt.unbounded_below || debt.unbounded_above))
+      model_errors.push_back("start of service with a bound unknown");
 
     // Every hypothesis moves with the tick and the REFRESH.
-    delta = int'(tick) - int'(cmd_ref);
+    delta  = int'(tick) - int'(cmd_ref);
     judged = new();
     if (tracking) begin
+      foreach (debt.members[i]) judged.add(debt.members[i] + delta);
+      // An endless side stays endless: its raw value is its marker.
+      judged.unbounded_below = debt.unbounded_below;
+      judged.unbounded_above = debt.unbounded_above;
       // At the start of service the controller's timer may already have
       // counted one refresh.
-      int top = debt.greatest() + delta;
-      foreach (debt.members[i]) judged.add(debt.members[i] + delta);
-      if (start) judged.add(top + 1);
+      if (start) judged.add(judged.greatest() + 1);
       lo_raw = judged.least();
       hi_raw = judged.greatest();
     end else begin
@@ -399,22 +435,42 @@ class dra_ref_model;
     // A violation is reported only when every hypothesis shows it.
     overdue = tracking && judged.all_above(lim_hi);
     excess  = tracking && cmd_ref && judged.all_below(lim_lo);
-    if (overdue) judged.set_one(lim_hi);
-    else if (excess) judged.set_one(lim_lo);
-    else if (tracking) begin
+    // A report proves the crossed limit broken: every debt from that limit on
+    // stays a hypothesis, and the controller is no longer taken as legal on
+    // that side, so the set has no end there.
+    if (overdue) begin
+      judged.set_one(lim_hi);
+      judged.unbounded_above = 1;
+    end else if (excess) begin
+      judged.set_one(lim_lo);
+      judged.unbounded_below = 1;
+    end else if (tracking) begin
       // A hypothesis beyond a limit implies a violation that did not provably
-      // happen: the controller is taken as legal, at the limit.
+      // happen: the controller is taken as legal, at the limit, on each side
+      // where no report has disproved that.
       dra_debt_set kept = new();
+      kept.unbounded_below = judged.unbounded_below;
+      kept.unbounded_above = judged.unbounded_above;
       foreach (judged.members[i]) begin
-        if (judged.members[i] < lim_lo) ni.lo_narrowed = 1;
-        if (judged.members[i] > lim_hi) ni.hi_narrowed = 1;
-        kept.add(clamp(judged.members[i], lim_lo, lim_hi));
+        int value = judged.members[i];
+        if (!judged.unbounded_below && value < lim_lo) begin
+          ni.lo_narrowed = 1;
+          value = lim_lo;
+        end
+        if (!judged.unbounded_above && value > lim_hi) begin
+          ni.hi_narrowed = 1;
+          value = lim_hi;
+        end
+        kept.add(value);
       end
       judged = kept;
-    end  // The controller's own debt: at the start of service the judged values
+    end
+    // The controller's own debt: at the start of service the judged values
     // are already its debt, at most P; else it lies one below the auditor's
-    // count at most.
+    // count at most. An endless side stays endless.
     ctrl = new();
+    ctrl.unbounded_below = judged.unbounded_below;
+    ctrl.unbounded_above = judged.unbounded_above;
     foreach (judged.members[i])
     if (start) ctrl.add(judged.members[i] > lim_hi - 1 ? lim_hi - 1 : judged.members[i]);
     else begin
@@ -495,6 +551,8 @@ class dra_ref_model;
       fe_hi    = hi_raw;
       fe_ts    = ts;
     end
+    // An unknown least debt's raw value is its marker, NONE itself: it adds
+    // nothing to the worst debt, and a clear in its cycle leaves NONE.
     if (pins.clear_sticky === 1'b1) worst = tracking ? lo_raw : RM_DEBT_NONE;
     else if (tracking && lo_raw > worst) worst = lo_raw;
     // An apply keeps the worst debt, in the units of the new shift, rounded up.
@@ -532,7 +590,11 @@ class dra_ref_model;
       if (reasons != 0) debt.set_one(0);
       else if (waiting_next) debt.set_one(0);
       else if (!tracking) debt.set_range(-new_pullin(pins), new_postpone(pins));
-      else debt = rescale(ctrl, new_shift(pins), new_pullin(pins), new_postpone(pins), ni);
+      else begin
+        ni.apply_lo_unknown = ctrl.unbounded_below;
+        ni.apply_hi_unknown = ctrl.unbounded_above;
+        debt = rescale(ctrl, new_shift(pins), new_pullin(pins), new_postpone(pins), ni);
+      end
     end else if (start) debt = ctrl;
     else if (tracking) debt = judged;
     else debt.set_one(0);
@@ -553,7 +615,7 @@ class dra_ref_model;
       lim_lo   = -new_pullin(pins);
     end
 
-    ni.exact_by_narrowing = tracking && !was_exact && debt.least() == debt.greatest() &&
+    ni.exact_by_narrowing = tracking && !was_exact && debt.exact() &&
         !dev_reset && pins.cfg_apply !== 1'b1 && !overdue && !excess;
     ni.exact_after_dev_reset = tracking && dev_reset;
     info = ni;
@@ -571,8 +633,11 @@ class dra_ref_model;
 
   static function int new_pullin(dra_in_t pins);
     return int'(pins.cfg_pullin_limit) << new_shift(pins);
-  endfunction  // Each debt the controller may have, expressed in the new mode, becomes a
-  // hypothesis of the new setting.
+  endfunction
+
+  // Each debt the controller may have, expressed in the new mode, becomes a
+  // hypothesis of the new setting. An endless side, clamped like every value
+  // on it, ends at the new limit: the apply takes the controller as legal.
   static function dra_debt_set rescale(dra_debt_set from, int to_shift, int pullin, int postpone,
                                        ref dra_step_info_t ni);
     dra_debt_set result = new();
@@ -589,6 +654,8 @@ class dra_ref_model;
         result.add(kept);
       end
     end
+    if (from.unbounded_below) result.add(-pullin);
+    if (from.unbounded_above) result.add(postpone);
     return result;
   endfunction
 
@@ -598,7 +665,7 @@ class dra_ref_model;
     out.debt_valid = tracking;
     out.debt_lo = TB_DEBT_W'(lo);
     out.debt_hi = TB_DEBT_W'(hi);
-    out.debt_exact = tracking && lo == hi;
+    out.debt_exact = tracking && debt.exact();
     out.debt_waiting = waiting;
     out.worst_debt = TB_DEBT_W'(worst);
     out.refresh_count = TB_CNT_W'(refreshes);

@@ -12,6 +12,10 @@
 typedef struct {
   int                debt;
   bit                sound;     // legal since the auditor last knew the debt
+  // Each bound holds the debt of a controller legal on its own side since
+  // then, whatever it did on the other ("After a report").
+  bit                sound_lo;  // never below the pull-in limit since then
+  bit                sound_hi;  // never above the postponement limit since then
   bit [TB_BANKS-1:0] open;
   bit                ref_open;  // a REFRESH with a bank open
 } dra_truth_t;
@@ -75,7 +79,15 @@ class dra_ctrl;
   int           mon_reset_left;
   longint       last_mon_reset_pin;  // the last pin cycle with rst_n low
   bit           tracked;  // the auditor tracks the controller's own setting
-  bit           sound;
+  bit           sound_lo;
+  bit           sound_hi;
+  // A test that knows a bound unknown at its next apply: the apply makes it the
+  // new limit, so that side holds from the apply on if the controller is legal.
+  bit           apply_anchors_lo;
+  bit           apply_anchors_hi;
+  // A test's own timer phase at the start of service: pin cycles from the
+  // REFRESH or ACTIVATE to the controller's first due (-1: random).
+  int           service_due_after;
   int           apply_after;  // -1 none: cycles until the bench applies the setting
   // Random-mode state.
   int           target;
@@ -126,7 +138,11 @@ class dra_ctrl;
     mon_reset_left = 0;
     last_mon_reset_pin = 1;
     tracked = 0;
-    sound = 0;
+    sound_lo = 0;
+    sound_hi = 0;
+    apply_anchors_lo = 0;
+    apply_anchors_hi = 0;
+    service_due_after = -1;
     apply_after = -1;
     target = 0;
     target_until = 0;
@@ -235,8 +251,10 @@ class dra_ctrl;
 
   function dra_truth_t snapshot(bit ref_open);
     dra_truth_t t;
-    t.debt  = debt;
-    t.sound = sound;
+    t.debt     = debt;
+    t.sound    = sound_lo && sound_hi;
+    t.sound_lo = sound_lo;
+    t.sound_hi = sound_hi;
     foreach (open[b]) t.open[b] = open[b];
     t.ref_open = ref_open;
     return t;
@@ -317,7 +335,8 @@ class dra_ctrl;
       if (!mon_in_reset) n_mon_resets++;
       mon_in_reset = 1;
       tracked = 0;
-      sound = 0;
+      sound_lo = 0;
+      sound_hi = 0;
     end else mon_in_reset = 0;
     if (!next_apply && !apply_taken && chance_ppm(knobs.ppm_cfg_noise))
       // Quasi-static pins: only the values at an apply edge count.
@@ -342,7 +361,10 @@ class dra_ctrl;
       debt = 0;
       timer_run = 0;
       foreach (open[b]) open[b] = 0;
-      if (tracked) sound = 1;
+      if (tracked) begin
+        sound_lo = 1;
+        sound_hi = 1;
+      end
       w.reset_n = 0;
       encode(int'(rnd(10)), int'(rnd(TB_BANKS)));
     end else begin
@@ -379,7 +401,8 @@ class dra_ctrl;
             kind,
             cur.mode
         );
-      sound = 0;
+      if (debt > P) sound_hi = 0;
+      if (debt < -I) sound_lo = 0;
       n_illegal_cycles++;
     end
     truth[last_pin] = snapshot(ref_open);
@@ -404,7 +427,11 @@ class dra_ctrl;
   function void begin_service();
     in_init   = 0;
     timer_run = 1;
-    if (P >= 1 && T >= 2 && rnd(2) == 0) begin
+    if (service_due_after >= 0) begin
+      // The test's phase: owes nothing yet, due that many pin cycles on.
+      ctimer = service_due_after;
+      service_due_after = -1;
+    end else if (P >= 1 && T >= 2 && rnd(2) == 0) begin
       // Its timer ticked during the initialisation; the next tick within an interval.
       debt++;
       ctimer = 1 + int'(rnd(T - 1));
@@ -419,11 +446,18 @@ class dra_ctrl;
     n_applies++;
     // The outputs of the cycle before show the bounds rescaled at this apply,
     // in the units of the new setting: no claim for it.
-    if (truth.exists(pin - 1)) truth[pin-1].sound = 0;
+    if (truth.exists(pin - 1)) begin
+      truth[pin-1].sound = 0;
+      truth[pin-1].sound_lo = 0;
+      truth[pin-1].sound_hi = 0;
+    end
     if (!setting_valid(s)) begin
       n_bad_applies++;
       tracked = 0;
-      sound   = 0;
+      sound_lo = 0;
+      sound_hi = 0;
+      apply_anchors_lo = 0;
+      apply_anchors_hi = 0;
       return;
     end
     if ($test$plusargs("ctrl_trace"))
@@ -452,13 +486,21 @@ class dra_ctrl;
     if (follow || same_setting(s, cur)) begin
       // A controller not yet in service is judged only while the auditor
       // waits too.
-      bit legal = debt <= P && debt >= -I && (!in_init || aud_waiting);
-      sound   = tracked ? (sound && legal) : legal;
-      tracked = 1;
+      bit in_step = !in_init || aud_waiting;
+      bit legal_lo = debt >= -I && in_step;
+      bit legal_hi = debt <= P && in_step;
+      // A bound rescaled from the one before holds only if that one did; an
+      // unknown bound becomes the new limit, which holds for a legal debt.
+      sound_lo = tracked && !apply_anchors_lo ? (sound_lo && legal_lo) : legal_lo;
+      sound_hi = tracked && !apply_anchors_hi ? (sound_hi && legal_hi) : legal_hi;
+      tracked  = 1;
     end else begin
-      tracked = 0;
-      sound   = 0;
+      tracked  = 0;
+      sound_lo = 0;
+      sound_hi = 0;
     end
+    apply_anchors_lo = 0;
+    apply_anchors_hi = 0;
   endfunction
 
   // ------------------------------------------------------------ directed steps

@@ -221,21 +221,34 @@ class dra_test;
       pin = edge_count - 2;
       if (!gen.truth.exists(pin)) continue;
       t = gen.truth[pin];
-      if (t.sound && o.debt_valid === 1'b1 && o.debt_waiting === 1'b0) begin
-        n_sound_checks++;
-        if (!(t.debt >= sgn(o.debt_lo) - 1 && t.debt <= sgn(o.debt_hi)))
-          watch_error($sformatf(
-                      "controller debt %0d after pin cycle %0d outside [debt_lo - 1, debt_hi] = [%0d, %0d]",
-                      t.debt,
-                      pin,
-                      sgn(
-                          o.debt_lo
-                      ) - 1,
-                      sgn(
-                          o.debt_hi
-                      )
-                      ));
-        if (o.err_pulse[RM_OVERDUE] !== 1'b0 || o.err_pulse[RM_EXCESS] !== 1'b0)
+      if (o.debt_valid === 1'b1 && o.debt_waiting === 1'b0) begin
+        // Each bound holds the debt of a controller legal on its side; an
+        // unknown bound holds every debt.
+        if (t.sound_lo && sgn(o.debt_lo) != RM_LO_UNKNOWN) begin
+          n_sound_checks++;
+          if (t.debt < sgn(o.debt_lo) - 1)
+            watch_error($sformatf(
+                        "controller debt %0d after pin cycle %0d below debt_lo - 1 = %0d",
+                        t.debt,
+                        pin,
+                        sgn(
+                            o.debt_lo
+                        ) - 1
+                        ));
+        end
+        if (t.sound_hi && sgn(o.debt_hi) != RM_HI_UNKNOWN) begin
+          n_sound_checks++;
+          if (t.debt > sgn(o.debt_hi))
+            watch_error($sformatf(
+                        "controller debt %0d after pin cycle %0d above debt_hi = %0d",
+                        t.debt,
+                        pin,
+                        sgn(
+                            o.debt_hi
+                        )
+                        ));
+        end
+        if (t.sound && (o.err_pulse[RM_OVERDUE] !== 1'b0 || o.err_pulse[RM_EXCESS] !== 1'b0))
           watch_error($sformatf("a debt error for pin cycle %0d of a legal controller", pin));
       end
       if (o.err_pulse[RM_BANK_OPEN] === 1'b1) begin
@@ -316,8 +329,8 @@ endclass
 
 // After a device reset and an ACTIVATE no REFRESH until the least debt is at
 // lim_hi (P + 1), then one REFRESH per interval: no error. Then, from a new
-// device reset, one tick more without a REFRESH: OVERDUE at that tick, and
-// again one interval later.
+// device reset, one tick more without a REFRESH: OVERDUE at that tick, lo set
+// to lim_hi and hi unknown, and again one interval later.
 class tst_postpone_limit extends dra_test;
   int period;
   int postpone;
@@ -378,12 +391,14 @@ class tst_postpone_limit extends dra_test;
       expect_eq("first_err_ts", longint'(o.first_err_ts), stamp_of_pin(overdue_at));
       expect_eq("worst_debt after a reported OVERDUE", sgn(o.worst_debt), postpone + 2);
     end
-    expect_bounds("clamped after the report", overdue_at, postpone + 1, postpone + 1);
+    expect_bounds("lo at the limit, hi unknown after the report", overdue_at, postpone + 1,
+                  RM_HI_UNKNOWN);
   endtask
 endclass
 
 // After a device reset and an ACTIVATE, REFRESHes until the greatest debt is
-// lim_lo (-I): no error; one more REFRESH: EXCESS, and again at the next.
+// lim_lo (-I): no error; one more REFRESH: EXCESS, hi set to lim_lo and lo
+// unknown, and again at the next.
 class tst_pullin_limit extends dra_test;
   int pullin;
   int postpone;
@@ -430,11 +445,11 @@ class tst_pullin_limit extends dra_test;
       expect_eq("first_err_hi", sgn(o.first_err_hi), -pullin - 1);
       expect_eq("first_err_ts", longint'(o.first_err_ts), stamp_of_pin(refs[0]));
     end
-    expect_bounds("clamped after the report", refs[1], -pullin, -pullin);
-    // The next tick starts afresh from the limit.
+    expect_bounds("hi at the limit, lo unknown after the report", refs[1], RM_LO_UNKNOWN, -pullin);
+    // The next tick starts afresh from the limit; lo stays unknown.
     gen.idle(period);
     settle();
-    expect_bounds("tick after the clamp", first_tick + period, -pullin + 1, -pullin + 1);
+    expect_bounds("tick after the report", first_tick + period, RM_LO_UNKNOWN, -pullin + 1);
   endtask
 endclass
 
@@ -621,11 +636,27 @@ class tst_late_attach_narrowing extends dra_test;
   endfunction
 
   task body();
-    int     lo_after[14] = '{-2, -1, -2, -2, -2, -1, -2, -2, -2, -1, -2, -2, -2, -1};
-    int     hi_after[14] = '{2, 3, 2, 1, 0, 1, 0, -1, -2, -1, -2, -2, -2, -1};
-    bit     is_ref  [14] = '{0, 0, 1, 1, 1, 0, 1, 1, 1, 0, 1, 1, 0, 0};
+    // From the EXCESS of cycle 11 on lo is unknown: its marker.
+    int lo_after[14] = '{
+        -2,
+        -1,
+        -2,
+        -2,
+        -2,
+        -1,
+        -2,
+        -2,
+        -2,
+        -1,
+        -2,
+        RM_LO_UNKNOWN,
+        RM_LO_UNKNOWN,
+        RM_LO_UNKNOWN
+    };
+    int hi_after[14] = '{2, 3, 2, 1, 0, 1, 0, -1, -2, -1, -2, -2, -2, -1};
+    bit is_ref[14] = '{0, 0, 1, 1, 1, 0, 1, 1, 1, 0, 1, 1, 0, 0};
     longint a;
-    longint at      [ $];
+    longint at[$];
     late_start(200);
     // The first S1 cycle after the release judges a command of the traffic:
     // close every bank so that only the debt is judged.
@@ -646,7 +677,7 @@ class tst_late_attach_narrowing extends dra_test;
       expect_eq($sformatf("worked example: lo after S1 cycle %0d", s), sgn(o.debt_lo), lo_after[s]);
       expect_eq($sformatf("worked example: hi after S1 cycle %0d", s), sgn(o.debt_hi), hi_after[s]);
       expect_bits($sformatf("worked example: exact after S1 cycle %0d", s), 64'(o.debt_exact),
-                  64'(s >= 8));
+                  64'(s >= 8 && s <= 10));
       expect_bits($sformatf("worked example: EXCESS pulse in cycle %0d", a + s + 1),
                   64'(o.err_pulse[RM_EXCESS]), 64'(s == 11));
     end
@@ -672,7 +703,7 @@ class tst_late_attach_narrowing extends dra_test;
       expect_bounds($sformatf("mirror: tick %0d after the first", j), a + 4 * j, -1 + j, 3);
     at = '{a + 20, a + 24, a + 28};
     expect_pulses("mirror: OVERDUE", RM_OVERDUE, a, a + 30, at);
-    expect_bounds("mirror: clamped", a + 20, 3, 3);
+    expect_bounds("mirror: lo at the limit, hi unknown", a + 20, 3, RM_HI_UNKNOWN);
   endtask
 endclass
 
@@ -736,6 +767,7 @@ class tst_device_reset_exact extends dra_test;
     expect_bounds("first tick of the service", s_pin + 1, 1, 2);
     expect_bounds("second tick", s_pin + 5, 2, 3);
     expect_bounds("third tick: hi narrowed", s_pin + 9, 3, 3);
+    expect_bounds("fourth tick: OVERDUE leaves (3, unknown)", s_pin + 13, 3, RM_HI_UNKNOWN);
     at = '{s_pin + 13, s_pin + 17};
     expect_pulses("OVERDUE at the fourth tick", RM_OVERDUE, d0, s_pin + 17, at);
     // The service started by a REFRESH.
@@ -875,7 +907,8 @@ class tst_mode_change extends dra_test;
     end
     expect_bounds("2x: first tick after the clamp", a, 17, 17);
     // 1x to 4x from an OVERDUE at limit 8: worst debt 10 reads 40, saturated to
-    // 34; (9, 9) after the report, D in [8, 9] -> (32, 36) -> (32, 32).
+    // 34; (9, unknown) after the report, D from 8 up -> from 32, the unknown
+    // greatest debt the new limit -> (32, 32).
     exact_then_apply(dra_ctrl::setting(0, 4, 8, 0), dra_ctrl::setting(2, 16, 8, 8), 10, a, r);
     gen.idle(3);
     settle();
@@ -1375,8 +1408,9 @@ class tst_rescale_corners extends dra_test;
     // start, the REFRESH on the first tick and sixteen more leave (-16, -16);
     // the next REFRESH is EXCESS with lo_raw -17. A clear and an apply to 4x
     // (I' = 32) at the edge that ends its S1 cycle: the worst debt is that
-    // lo_raw, -17, doubled to -34 and saturated to -33; the bounds (-17, -16)
-    // doubled and clamped, (-32, -32).
+    // lo_raw, -17, doubled to -34 and saturated to -33; the bounds after the
+    // report (unknown, -16): the unknown least debt becomes the new limit -32
+    // and -16 doubled is -32.
     pull_in(dra_ctrl::setting(1, 200, 0, 8), 17, s_pin);
     a = gen.last_pin + 1;
     gen.refresh();
@@ -1452,6 +1486,346 @@ class tst_service_before_apply extends dra_test;
   endtask
 endclass
 
+// Recovery after a report ("After a report"): at 1x, interval 4, both limits
+// 2, after a device reset (a) a controller that lets its debt run is reported
+// OVERDUE at the fourth tick and at every tick after it without a REFRESH,
+// and paying it all back with back-to-back REFRESHes is no EXCESS; (b) one
+// that pulls in past the pull-in limit is reported EXCESS, and letting that
+// credit run out is no OVERDUE. In both the other bound stays unknown until an
+// apply of the same setting makes it the limit again. The auditor's ticks come
+// from the timer rules: the start-of-service cycle restarts the timer, so the
+// next S1 cycle ticks and every T-th after it until the apply restarts it.
+class tst_recovery_other_class extends dra_test;
+  localparam int T = 4;
+  localparam int P = 2;
+  localparam int I = 2;
+  localparam int LIM_HI = P + 1;
+  localparam int LIM_LO = -I;
+
+  longint refs[$];  // pin cycles of the REFRESHes of the case
+
+  function new(string test_name, dra_vif_t test_vif, int unsigned test_seed);
+    super.new(test_name, test_vif, test_seed);
+    start_setting = dra_ctrl::setting(0, T, P, I);
+    need_sound = 1;
+  endfunction
+
+  // Block reset, the apply, one device reset cycle, three NOPs, then the start
+  // of service by ACTIVATE bank 0 and its PRECHARGE. The controller owes
+  // nothing at the ACTIVATE and falls due `due_after` pin cycles later: its
+  // timer started less than one interval before ("Start of service").
+  // Returns the pin cycle of the ACTIVATE.
+  task start_service(int due_after, output longint s_pin, output longint case_pin);
+    refs.delete();
+    case_pin = gen.last_pin + 1;
+    gen.mon_reset(2);
+    gen.apply(start_setting);
+    gen.dev_reset(1);
+    gen.idle(3);
+    gen.service_due_after = due_after;
+    s_pin = gen.last_pin + 1;
+    gen.act(0);
+    gen.pre(0);
+  endtask
+
+  task do_refresh();
+    refs.push_back(gen.last_pin + 1);
+    gen.refresh();
+  endtask
+
+  function bit is_ref(longint pin);
+    foreach (refs[i]) if (refs[i] == pin) return 1;
+    return 0;
+  endfunction
+
+  // A tick of the auditor's timer in the S1 cycle of this pin cycle.
+  static function bit is_tick(longint pin, longint first_tick);
+    return pin >= first_tick && (pin - first_tick) % T == 0;
+  endfunction
+
+  // The controller pays each refresh in the pin cycle it falls due.
+  task pay_when_due(int intervals);
+    repeat (intervals * T) begin
+      if (gen.due_now()) do_refresh();
+      else gen.idle(1);
+    end
+  endtask
+
+  // An apply of the same setting off a due cycle, the unknown bound anchored
+  // by it; returns its pin cycle.
+  task reapply(bit lo_unknown, output longint a);
+    if (gen.due_now()) do_refresh();
+    gen.apply_anchors_lo = lo_unknown;
+    gen.apply_anchors_hi = !lo_unknown;
+    a = gen.last_pin + 1;
+    gen.apply(start_setting);
+  endtask
+
+  function void expect_unknown_lo(string what, longint pin, bit unknown);
+    dra_out_t o = after_pin(pin);
+    own_checks++;
+    if ((sgn(o.debt_lo) == RM_LO_UNKNOWN) != unknown) begin
+      own_fails++;
+      $display("[%0d] CHECK FAILED %s: debt_lo after pin cycle %0d is %0d, unknown expected %0b",
+               gen.k, what, pin, sgn(o.debt_lo), unknown);
+    end
+  endfunction
+
+  function void expect_unknown_hi(string what, longint pin, bit unknown);
+    dra_out_t o = after_pin(pin);
+    own_checks++;
+    if ((sgn(o.debt_hi) == RM_HI_UNKNOWN) != unknown) begin
+      own_fails++;
+      $display("[%0d] CHECK FAILED %s: debt_hi after pin cycle %0d is %0d, unknown expected %0b",
+               gen.k, what, pin, sgn(o.debt_hi), unknown);
+    end
+  endfunction
+
+  // (a) OVERDUE, then the debt paid back: no EXCESS.
+  task case_overdue_then_paid();
+    longint s_pin;
+    longint case_pin;
+    longint first_tick;
+    longint run_start;
+    longint clear_pin;
+    longint a;
+    longint overdue_at[$];
+    longint none[$];
+    longint dues;
+    int run_length;
+    int expected_length;
+    int lo;
+    int lo_after[longint];
+    // The controller's timer ticks in the cycles of the auditor's.
+    start_service(1, s_pin, case_pin);
+    first_tick = s_pin + 1;
+    // No REFRESH for eight intervals; the ninth tick starts the run of REFRESHes.
+    run_start  = first_tick + 8 * T;
+    // A clear two cycles after the fourth tick, off a tick: the next OVERDUE is
+    // captured with hi unknown.
+    clear_pin  = first_tick + 3 * T + 2;
+    while (gen.last_pin + 1 < run_start) begin
+      if (gen.last_pin + 1 == clear_pin) gen.arm_clear();
+      gen.idle(1);
+    end
+    expect_eq("(a) controller's debt before the run", gen.debt, 8);
+    run_length = 0;
+    do begin
+      do_refresh();
+      run_length++;
+      own_checks++;
+      if (gen.debt < 0) begin
+        own_fails++;
+        $display("[%0d] CHECK FAILED (a) controller's debt %0d below 0 in the run", gen.k,
+                 gen.debt);
+      end
+    end while (gen.debt > 0);
+    // What fell due: a refresh at each tick up to the end of the run.
+    expected_length = 0;
+    do begin
+      expected_length++;
+      dues = 0;
+      for (longint n = first_tick; n < run_start + expected_length; n++)
+      if (is_tick(n, first_tick)) dues++;
+    end while (dues != expected_length);
+    expect_eq("(a) REFRESHes in the run", run_length, expected_length);
+    pay_when_due(4);
+    reapply(0, a);
+    pay_when_due(3);
+    settle();
+    // Steps 2 to 5 for lo from the first tick, (1, 2), to the apply: it moves
+    // with the tick and the REFRESH, narrows at lim_lo, and an OVERDUE sets it
+    // to lim_hi; no EXCESS can touch it while hi is unknown.
+    lo = 1;
+    for (longint n = first_tick + 1; n < a; n++) begin
+      int lo_raw = lo + int'(is_tick(n, first_tick)) - int'(is_ref(n));
+      if (lo_raw > LIM_HI) begin
+        overdue_at.push_back(n);
+        lo = LIM_HI;
+      end else lo = lo_raw < LIM_LO ? LIM_LO : lo_raw;
+      lo_after[n] = lo;
+    end
+    expect_eq("(a) OVERDUE at ticks 4 to 8", overdue_at.size(), 5);
+    if (overdue_at.size() == 5) begin
+      expect_eq("(a) first OVERDUE at the fourth tick", overdue_at[0], first_tick + 3 * T);
+      expect_eq("(a) last OVERDUE at the eighth tick", overdue_at[4], first_tick + 7 * T);
+    end
+    expect_pulses("(a) OVERDUE at every tick without a REFRESH from the fourth", RM_OVERDUE,
+                  case_pin, done_pin(), overdue_at);
+    expect_pulses("(a) no EXCESS at any time", RM_EXCESS, case_pin, done_pin(), none);
+    expect_bounds("(a) start of service by the ACTIVATE", s_pin, 0, 1);
+    expect_bounds("(a) first tick", first_tick, 1, 2);
+    expect_bounds("(a) second tick", first_tick + T, 2, 3);
+    expect_bounds("(a) third tick: hi narrowed", first_tick + 2 * T, 3, 3);
+    // The outputs after pin cycle a - 1 show the apply edge.
+    for (longint n = first_tick + 1; n < a - 1; n++) begin
+      dra_out_t o = after_pin(n);
+      expect_eq($sformatf("(a) debt_lo after pin cycle %0d", n), sgn(o.debt_lo), lo_after[n]);
+      expect_unknown_hi("(a) hi unknown from the first OVERDUE to the apply", n,
+                        n >= first_tick + 3 * T);
+    end
+    expect_eq("(a) lo at the pull-in limit after the run", lo_after[run_start+run_length-1],
+              LIM_LO);
+    begin
+      dra_out_t o = after_pin(first_tick + 3 * T);
+      expect_eq("(a) first error: OVERDUE", longint'(o.first_err_class), RM_OVERDUE);
+      expect_eq("(a) first error: lo_raw", sgn(o.first_err_lo), LIM_HI + 1);
+      expect_eq("(a) first error: hi_raw, hi still known", sgn(o.first_err_hi), LIM_HI + 1);
+      expect_eq("(a) worst debt of a reported OVERDUE", sgn(o.worst_debt), LIM_HI + 1);
+      o = after_pin(clear_pin - 1);
+      expect_bits("(a) cleared: first error", 64'(o.first_err_valid), 64'(0));
+      expect_eq("(a) cleared: worst debt is lo_raw of the clearing cycle", sgn(o.worst_debt),
+                LIM_HI);
+      o = after_pin(first_tick + 4 * T);
+      expect_bits("(a) captured after the clear", 64'(o.first_err_valid), 64'(1));
+      expect_eq("(a) captured after the clear: OVERDUE", longint'(o.first_err_class), RM_OVERDUE);
+      expect_eq("(a) captured after the clear: lo_raw", sgn(o.first_err_lo), LIM_HI + 1);
+      expect_eq("(a) captured after the clear: hi_raw is the marker", sgn(o.first_err_hi),
+                RM_HI_UNKNOWN);
+      expect_eq("(a) captured after the clear: stamp", longint'(o.first_err_ts), stamp_of_pin(
+                first_tick + 4 * T));
+      expect_eq("(a) worst debt after the clear", sgn(o.worst_debt), LIM_HI + 1);
+      o = after_pin(done_pin());
+      expect_bits("(a) no EXCESS sticky", 64'(o.err_sticky[RM_EXCESS]), 64'(0));
+      expect_eq("(a) excess_count", longint'(o.excess_count), 0);
+    end
+    // The apply: c = (lo - 1, unknown), lo clamped to -I, the unknown hi the
+    // new limit P; the next S1 cycle ticks on the restarted timer.
+    begin
+      dra_out_t o = in_cycle(a + 1);
+      int lo_apply = lo_after[a-1] - 1 < -I ? -I : lo_after[a-1] - 1;
+      expect_eq("(a) apply: lo", sgn(o.debt_lo), lo_apply);
+      expect_eq("(a) apply: hi known again, the limit", sgn(o.debt_hi), P);
+      expect_bits("(a) apply: tracked", 64'(o.debt_valid), 64'(1));
+      expect_bounds("(a) first tick after the apply", a, lo_apply + 1, P + 1);
+    end
+    for (longint n = a - 1; n <= done_pin(); n++) begin
+      expect_unknown_lo("(a) both bounds known after the apply", n, 0);
+      expect_unknown_hi("(a) both bounds known after the apply", n, 0);
+    end
+  endtask
+
+  // (b) EXCESS, then the credit run out: no OVERDUE.
+  task case_excess_then_run_out();
+    longint s_pin;
+    longint case_pin;
+    longint first_tick;
+    longint run_end;
+    longint clear_pin;
+    longint a;
+    longint excess_at[$];
+    longint none[$];
+    longint dues;
+    int lo;
+    int hi;
+    int hi_after[longint];
+    int first_lo_raw;
+    int first_hi_raw;
+    // The controller falls due one cycle after each of the auditor's ticks:
+    // twelve REFRESHes from the cycle after the PRECHARGE pass three of its
+    // dues, and its debt falls to -9.
+    start_service(2, s_pin, case_pin);
+    first_tick = s_pin + 1;
+    repeat (12) do_refresh();
+    run_end = gen.last_pin;
+    dues = 0;
+    for (longint n = s_pin + 2; n <= run_end; n++) if ((n - (s_pin + 2)) % T == 0) dues++;
+    expect_eq("(b) controller's debt after the run", gen.debt, dues - 12);
+    expect_eq("(b) controller's debt after the run: -9", gen.debt, -9);
+    // No REFRESH until its debt is back at 0, with a clear on the way (lo unknown).
+    clear_pin = run_end + 3;
+    while (gen.debt < 0) begin
+      if (gen.last_pin + 1 == clear_pin) gen.arm_clear();
+      gen.idle(1);
+    end
+    pay_when_due(3);
+    reapply(1, a);
+    pay_when_due(3);
+    settle();
+    // Steps 2 to 5 for hi from the first tick, (1, 2), to the apply: it moves
+    // with the tick and the REFRESH, narrows at lim_hi, and an EXCESS sets it
+    // to lim_lo; no OVERDUE can touch it while lo is unknown. lo follows its
+    // own rule up to the first EXCESS, for the capture.
+    lo = 1;
+    hi = 2;
+    first_lo_raw = 0;
+    first_hi_raw = 0;
+    for (longint n = first_tick + 1; n < a; n++) begin
+      int delta = int'(is_tick(n, first_tick)) - int'(is_ref(n));
+      int hi_raw = hi + delta;
+      int lo_raw = lo + delta;
+      if (is_ref(n) && hi_raw < LIM_LO) begin
+        if (excess_at.size() == 0) begin
+          first_lo_raw = lo_raw;
+          first_hi_raw = hi_raw;
+        end
+        excess_at.push_back(n);
+        hi = LIM_LO;
+      end else hi = hi_raw > LIM_HI ? LIM_HI : hi_raw;
+      if (excess_at.size() == 0) lo = lo_raw < LIM_LO ? LIM_LO : lo_raw;
+      hi_after[n] = hi;
+    end
+    own_checks++;
+    if (excess_at.size() == 0 || excess_at[0] < s_pin + 2 || excess_at[$] > run_end) begin
+      own_fails++;
+      $display("[%0d] CHECK FAILED (b) EXCESS expected only during the run %0d..%0d: %0d of them",
+               gen.k, s_pin + 2, run_end, excess_at.size());
+    end
+    expect_pulses("(b) EXCESS during the run of REFRESHes", RM_EXCESS, case_pin, done_pin(),
+                  excess_at);
+    expect_pulses("(b) no OVERDUE at any time", RM_OVERDUE, case_pin, done_pin(), none);
+    expect_bounds("(b) start of service by the ACTIVATE", s_pin, 0, 1);
+    expect_bounds("(b) first tick", first_tick, 1, 2);
+    // The outputs after pin cycle a - 1 show the apply edge.
+    for (longint n = first_tick + 1; n < a - 1; n++) begin
+      dra_out_t o = after_pin(n);
+      expect_eq($sformatf("(b) debt_hi after pin cycle %0d", n), sgn(o.debt_hi), hi_after[n]);
+      if (excess_at.size() != 0)
+        expect_unknown_lo("(b) lo unknown from the first EXCESS to the apply", n,
+                          n >= excess_at[0]);
+    end
+    if (excess_at.size() != 0) begin
+      dra_out_t o = after_pin(excess_at[0]);
+      expect_eq("(b) first error: EXCESS", longint'(o.first_err_class), RM_EXCESS);
+      expect_eq("(b) first error: lo_raw", sgn(o.first_err_lo), first_lo_raw);
+      expect_eq("(b) first error: hi_raw", sgn(o.first_err_hi), first_hi_raw);
+      expect_eq("(b) first error: stamp", longint'(o.first_err_ts), stamp_of_pin(excess_at[0]));
+    end
+    // A clear with lo unknown: the worst debt is NONE, and stays so while lo
+    // is unknown; nothing is raised after it.
+    for (longint n = clear_pin - 1; n < a; n++) begin
+      dra_out_t o = after_pin(n);
+      expect_eq($sformatf("(b) worst debt NONE after pin cycle %0d", n), sgn(o.worst_debt),
+                RM_DEBT_NONE);
+    end
+    begin
+      dra_out_t o = after_pin(done_pin());
+      expect_bits("(b) nothing raised after the clear", 64'(o.err_sticky), 64'(0));
+      expect_bits("(b) nothing captured after the clear", 64'(o.first_err_valid), 64'(0));
+    end
+    // The apply: c = (unknown, hi), the unknown lo the new limit -I, hi
+    // clamped to P; the next S1 cycle ticks on the restarted timer.
+    begin
+      dra_out_t o = in_cycle(a + 1);
+      int hi_apply = hi_after[a-1] > P ? P : hi_after[a-1] < -I ? -I : hi_after[a-1];
+      expect_eq("(b) apply: lo known again, the limit", sgn(o.debt_lo), -I);
+      expect_eq("(b) apply: hi", sgn(o.debt_hi), hi_apply);
+      expect_bounds("(b) first tick after the apply", a, -I + 1, hi_apply + 1);
+      o = after_pin(a);
+      expect_eq("(b) worst debt from the first cycle with lo known", sgn(o.worst_debt), -I + 1);
+    end
+    for (longint n = a - 1; n <= done_pin(); n++) begin
+      expect_unknown_lo("(b) both bounds known after the apply", n, 0);
+      expect_unknown_hi("(b) both bounds known after the apply", n, 0);
+    end
+  endtask
+
+  task body();
+    case_overdue_then_paid();
+    case_excess_then_run_out();
+  endtask
+endclass
+
 function automatic dra_test dra_make_test(string name, dra_vif_t vif, int unsigned seed);
   case (name)
     "postpone_limit": begin
@@ -1520,6 +1894,10 @@ function automatic dra_test dra_make_test(string name, dra_vif_t vif, int unsign
     end
     "service_before_apply": begin
       tst_service_before_apply t = new(name, vif, seed);
+      return t;
+    end
+    "recovery_other_class": begin
+      tst_recovery_other_class t = new(name, vif, seed);
       return t;
     end
     default: return null;

@@ -1,12 +1,17 @@
-// Unit bench of dra_debt_bounds: narrowing, clamping after a report, rescale at
-// an apply (floor, ceil, clamp), the wait for the start of service and device
-// reset, against the specification's bound arithmetic; settings come from a
-// model of the configuration registers, so the inputs stay consistent.
+// Unit bench of dra_debt_bounds: narrowing, the bounds after a report (the
+// crossed one at the limit, the other unknown until an anchor), rescale at an
+// apply (floor, ceil, clamp, an unknown bound to the limit), the wait for the
+// start of service and device reset, against the specification's bound
+// arithmetic; settings come from a model of the configuration registers, so
+// the inputs stay consistent.
 module tb_dra_debt_bounds #(
     parameter int DEBT_W = 7
 );
   localparam int CYCLES = 40000;
   localparam int WATCHDOG = 80000;
+  // The markers of an unknown bound: the two ends of the DEBT_W range.
+  localparam int LO_UNKNOWN = -(1 << (DEBT_W - 1));
+  localparam int HI_UNKNOWN = (1 << (DEBT_W - 1)) - 1;
 
   logic              clk;
   logic              rst_n;
@@ -87,14 +92,23 @@ module tb_dra_debt_bounds #(
   bit          p_valid;
   int          cycle;
   int unsigned n_fails;
-  int unsigned n_checks        [string];
+  int unsigned n_checks           [string];
   int unsigned n_overdue;
   int unsigned n_excess;
   int unsigned n_narrow_lo;
   int unsigned n_narrow_hi;
   int unsigned n_starts;
   int unsigned n_rescale_clamp;
-  int unsigned n_rescale       [3]      [3];
+  int unsigned n_rescale          [3]      [3];
+  int unsigned n_lo_unknown;
+  int unsigned n_hi_unknown;
+  int unsigned n_tick_lo_unknown;
+  int unsigned n_ref_hi_unknown;
+  int unsigned n_apply_lo_unknown;
+  int unsigned n_apply_hi_unknown;
+  // Events the design raised in a directed stretch, counted on its outputs.
+  int unsigned seg_overdue;
+  int unsigned seg_excess;
 
   function automatic void check(string name, logic [63:0] got, logic [63:0] exp);
     if (!n_checks.exists(name)) n_checks[name] = 0;
@@ -161,6 +175,8 @@ module tb_dra_debt_bounds #(
     bit ntrack;
     bit nwait;
     int delta;
+    bit lo_unk;
+    bit hi_unk;
     rst_n = rst;
     dev_reset = dev;
     cfg_apply = apply;
@@ -214,25 +230,29 @@ module tb_dra_debt_bounds #(
       );
     start = tracking && m_waiting && (cmd_ref || cmd_act);
     delta = int'(tick) - int'(cmd_ref);
-    lo_r = tracking ? m_lo + delta : 0;
-    hi_r = tracking ? m_hi + delta + int'(start) : 0;
-    od = tracking && lo_r > c_lim_hi;
-    ex = tracking && cmd_ref && hi_r < c_lim_lo;
+    lo_unk = m_lo == LO_UNKNOWN;
+    hi_unk = m_hi == HI_UNKNOWN;
+    // An unknown bound keeps its marker; its class is not judged.
+    lo_r = !tracking ? 0 : lo_unk ? LO_UNKNOWN : m_lo + delta;
+    hi_r = !tracking ? 0 : hi_unk ? HI_UNKNOWN : m_hi + delta + int'(start);
+    od = tracking && !lo_unk && lo_r > c_lim_hi;
+    ex = tracking && cmd_ref && !hi_unk && hi_r < c_lim_lo;
+    // After a report: the crossed bound at the limit, the other unknown.
     if (od) begin
       lo_j = c_lim_hi;
-      hi_j = c_lim_hi;
+      hi_j = HI_UNKNOWN;
     end else if (ex) begin
-      lo_j = c_lim_lo;
+      lo_j = LO_UNKNOWN;
       hi_j = c_lim_lo;
     end else begin
-      lo_j = max_int(lo_r, c_lim_lo);
-      hi_j = min_int(hi_r, c_lim_hi);
+      lo_j = lo_unk ? LO_UNKNOWN : max_int(lo_r, c_lim_lo);
+      hi_j = hi_unk ? HI_UNKNOWN : min_int(hi_r, c_lim_hi);
     end
     if (start) begin
       cl = lo_j;
       ch = min_int(hi_j, c_lim_hi - 1);
     end else begin
-      cl = lo_j - 1;
+      cl = lo_j == LO_UNKNOWN ? LO_UNKNOWN : lo_j - 1;
       ch = hi_j;
     end
     if (m_known) begin
@@ -247,10 +267,16 @@ module tb_dra_debt_bounds #(
       if (rst) begin
         if (od) n_overdue++;
         if (ex) n_excess++;
-        if (!od && !ex && tracking && lo_r < c_lim_lo) n_narrow_lo++;
-        if (!od && !ex && tracking && hi_r > c_lim_hi) n_narrow_hi++;
+        if (!od && !ex && tracking && !lo_unk && lo_r < c_lim_lo) n_narrow_lo++;
+        if (!od && !ex && tracking && !hi_unk && hi_r > c_lim_hi) n_narrow_hi++;
         if (start) n_starts++;
+        if (tracking && lo_unk) n_lo_unknown++;
+        if (tracking && hi_unk) n_hi_unknown++;
+        if (lo_unk && tick && !cmd_ref) n_tick_lo_unknown++;
+        if (hi_unk && cmd_ref && !tick) n_ref_hi_unknown++;
       end
+      if (overdue_evt === 1'b1) seg_overdue++;
+      if (excess_evt === 1'b1) seg_excess++;
     end
     @(posedge clk);
     nwait  = dev ? 1'b1 : (cmd_ref || cmd_act) ? 1'b0 : m_waiting;
@@ -284,8 +310,19 @@ module tb_dra_debt_bounds #(
         end
         nlo = min_int(max_int(ls, -(p_pull << p_shift)), p_post << p_shift);
         nhi = min_int(max_int(hs, -(p_pull << p_shift)), p_post << p_shift);
-        if (nlo != ls || nhi != hs) n_rescale_clamp++;
         n_rescale[c_shift][p_shift]++;
+        // An unknown bound becomes the new setting's limit.
+        if (cl == LO_UNKNOWN) begin
+          nlo = -(p_pull << p_shift);
+          ls  = nlo;
+          n_apply_lo_unknown++;
+        end
+        if (ch == HI_UNKNOWN) begin
+          nhi = p_post << p_shift;
+          hs  = nhi;
+          n_apply_hi_unknown++;
+        end
+        if (nlo != ls || nhi != hs) n_rescale_clamp++;
       end
     end else if (start) begin
       nlo = cl;
@@ -300,7 +337,7 @@ module tb_dra_debt_bounds #(
     m_lo = nlo;
     m_hi = nhi;
     m_waiting = nwait;
-    m_exact = ntrack && nlo == nhi;
+    m_exact = ntrack && nlo != LO_UNKNOWN && nhi != HI_UNKNOWN && nlo == nhi;
     // The configuration registers, as dra_config loads them, change after the
     // edge like any register.
     #1;
@@ -337,8 +374,16 @@ module tb_dra_debt_bounds #(
     n_starts = 0;
     n_rescale_clamp = 0;
     foreach (n_rescale[i, j]) n_rescale[i][j] = 0;
+    n_lo_unknown = 0;
+    n_hi_unknown = 0;
+    n_tick_lo_unknown = 0;
+    n_ref_hi_unknown = 0;
+    n_apply_lo_unknown = 0;
+    n_apply_hi_unknown = 0;
+    seg_overdue = 0;
+    seg_excess = 0;
     tracking = 0;
-    c_shift  = 0;
+    c_shift = 0;
     c_lim_hi = 0;
     c_lim_lo = 0;
     pick_setting(1);
@@ -364,6 +409,41 @@ module tb_dra_debt_bounds #(
     one_cycle(1, 1, 0, 0, 0);
     one_cycle(1, 0, 0, 1, 0);
     repeat (3) one_cycle(1, 0, 0, 1, 1);
+    // Recovery after an OVERDUE: from a device reset and an ACTIVATE, eight
+    // ticks without a REFRESH (OVERDUE at ticks 4 to 8, hi unknown), then
+    // REFRESHes every cycle with a tick every four: lo comes down to the
+    // pull-in limit and no EXCESS is raised; an apply of the same setting makes
+    // hi the limit again.
+    one_cycle(1, 1, 0, 0, 0);
+    repeat (3) one_cycle(1, 0, 0, 0, 0);
+    one_cycle(1, 0, 0, 2, 0);
+    seg_overdue = 0;
+    seg_excess  = 0;
+    for (int c = 0; c < 32; c++) one_cycle(1, 0, 0, 0, c % 4 == 0);
+    check("OVERDUE at ticks 4 to 8", 64'(seg_overdue), 64'(5));
+    check("hi unknown after the OVERDUEs", 64'(debt_hi), wbits(HI_UNKNOWN));
+    for (int c = 0; c < 14; c++) one_cycle(1, 0, 0, 1, c % 4 == 0);
+    check("no EXCESS paying back with hi unknown", 64'(seg_excess), 64'(0));
+    check("lo at the pull-in limit after paying back", 64'(debt_lo), wbits(-2));
+    one_cycle(1, 0, 1, 0, 0);
+    check("hi the limit after the apply", 64'(debt_hi), wbits(2));
+    // Recovery after an EXCESS: twelve REFRESHes from the start of service
+    // (EXCESS, lo unknown), then ticks only: hi rises to the postponement limit
+    // and no OVERDUE is raised; an apply makes lo the limit again.
+    one_cycle(1, 1, 0, 0, 0);
+    repeat (3) one_cycle(1, 0, 0, 0, 0);
+    one_cycle(1, 0, 0, 2, 0);
+    one_cycle(1, 0, 0, 0, 1);
+    seg_overdue = 0;
+    seg_excess  = 0;
+    for (int c = 1; c <= 12; c++) one_cycle(1, 0, 0, 1, c % 4 == 0);
+    check("EXCESS in the run of REFRESHes", 64'(seg_excess != 0), 64'(1));
+    check("lo unknown after the EXCESS", 64'(debt_lo), wbits(LO_UNKNOWN));
+    for (int c = 13; c <= 60; c++) one_cycle(1, 0, 0, 0, c % 4 == 0);
+    check("no OVERDUE letting the credit run out with lo unknown", 64'(seg_overdue), 64'(0));
+    check("hi at the postponement limit", 64'(debt_hi), wbits(3));
+    one_cycle(1, 0, 1, 0, 0);
+    check("lo the limit after the apply", 64'(debt_lo), wbits(-2));
     // Random: ticks, REFRESH and ACTIVATE, applies of valid and invalid settings,
     // device resets, block resets.
     for (int i = 0; i < CYCLES; i++) begin
@@ -378,14 +458,19 @@ module tb_dra_debt_bounds #(
                 $urandom_range(3, 0) == 0);
     end
     $display(
-        "tb_dra_debt_bounds: %0d cycles, %0d mismatches; OVERDUE %0d, EXCESS %0d, lo narrowed %0d, hi narrowed %0d, starts %0d, clamping rescales %0d",
-        cycle, n_fails, n_overdue, n_excess, n_narrow_lo, n_narrow_hi, n_starts, n_rescale_clamp);
+        "tb_dra_debt_bounds: %0d cycles, %0d mismatches; OVERDUE %0d, EXCESS %0d, lo narrowed %0d, hi narrowed %0d, starts %0d, clamping rescales %0d; cycles lo unknown %0d, hi unknown %0d, ticks with lo unknown %0d, REFRESHes with hi unknown %0d, applies with lo unknown %0d, hi unknown %0d",
+        cycle, n_fails, n_overdue, n_excess, n_narrow_lo, n_narrow_hi, n_starts, n_rescale_clamp,
+        n_lo_unknown, n_hi_unknown, n_tick_lo_unknown, n_ref_hi_unknown, n_apply_lo_unknown,
+        n_apply_hi_unknown);
     foreach (n_checks[name]) $display("  check %-12s evaluated %0d", name, n_checks[name]);
     missing = "";
-    if (n_checks.num() != 8) missing = " a check never evaluated;";
+    if (n_checks.num() != 18) missing = " a check never evaluated;";
     if (n_overdue == 0 || n_excess == 0 || n_narrow_lo == 0 || n_narrow_hi == 0 || n_starts == 0 ||
         n_rescale_clamp == 0)
       missing = {missing, " a case never reached;"};
+    if (n_lo_unknown == 0 || n_hi_unknown == 0 || n_tick_lo_unknown == 0 || n_ref_hi_unknown == 0 ||
+        n_apply_lo_unknown == 0 || n_apply_hi_unknown == 0)
+      missing = {missing, " a case with a bound unknown never reached;"};
     foreach (n_rescale[i, j])
     if (n_rescale[i][j] == 0) missing = {missing, $sformatf(" rescale %0d->%0d never;", i, j)};
     if (n_fails != 0 || missing != "") begin

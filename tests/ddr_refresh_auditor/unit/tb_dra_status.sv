@@ -1,7 +1,8 @@
 // Unit bench of dra_status: pulses, sticky flags, saturating counters, the
 // first-error capture with its priority, clear_sticky in an event cycle, the
-// worst debt and its rescale at an apply, the time stamp, against a model of
-// the specification's status rules.
+// worst debt and its rescale at an apply, the marker of an unknown bound in
+// the capture and the worst debt, the time stamp, against a model of the
+// specification's status rules.
 module tb_dra_status #(
     parameter int BA_W   = 4,
     parameter int DEBT_W = 7,
@@ -11,6 +12,9 @@ module tb_dra_status #(
   localparam int CYCLES = 40000;
   localparam int WATCHDOG = 80000;
   localparam int NONE = -(1 << (DEBT_W - 1));
+  // The raw value of an unknown bound is its marker; the least one is NONE.
+  localparam int LO_UNKNOWN = -(1 << (DEBT_W - 1));
+  localparam int HI_UNKNOWN = (1 << (DEBT_W - 1)) - 1;
   localparam longint CNT_MAX = (longint'(1) << CNT_W) - 1;
   localparam longint TS_MOD = longint'(1) << TS_W;
 
@@ -94,9 +98,9 @@ module tb_dra_status #(
 
   // Model.
   bit          m_known;
-  bit          m_pulse       [4];
-  bit          m_sticky      [4];
-  longint      m_count       [4];
+  bit          m_pulse          [4];
+  bit          m_sticky         [4];
+  longint      m_count          [4];
   longint      m_refresh;
   int          m_worst;
   bit          m_fe_valid;
@@ -108,14 +112,16 @@ module tb_dra_status #(
   longint      m_ts;
   int          cycle;
   int unsigned n_fails;
-  int unsigned n_checks      [string];
-  int unsigned n_saturated   [5];
+  int unsigned n_checks         [string];
+  int unsigned n_saturated      [5];
   int unsigned n_clear_event;
-  int unsigned n_capture     [4];
+  int unsigned n_capture        [4];
   int unsigned n_worst_up;
   int unsigned n_worst_down;
   int unsigned n_worst_sat;
   int unsigned n_ts_wrap;
+  int unsigned n_marker_capture;
+  int unsigned n_marker_clear;
 
   function automatic void check(string name, logic [63:0] got, logic [63:0] exp);
     if (!n_checks.exists(name)) n_checks[name] = 0;
@@ -224,7 +230,9 @@ module tb_dra_status #(
         m_fe_hi    = trk ? hi : 0;
         m_fe_ts    = m_ts;
         n_capture[low]++;
+        if (trk && (lo == LO_UNKNOWN || hi == HI_UNKNOWN)) n_marker_capture++;
       end
+      if (clear && trk && lo == LO_UNKNOWN) n_marker_clear++;
       // Worst debt: the largest lo_raw, then its rescale at an apply.
       if (clear) m_worst = trk ? lo : NONE;
       else if (trk && lo > m_worst) m_worst = lo;
@@ -261,6 +269,8 @@ module tb_dra_status #(
     n_worst_down = 0;
     n_worst_sat = 0;
     n_ts_wrap = 0;
+    n_marker_capture = 0;
+    n_marker_clear = 0;
     foreach (n_saturated[i]) n_saturated[i] = 0;
     foreach (n_capture[i]) n_capture[i] = 0;
     #1;
@@ -278,6 +288,16 @@ module tb_dra_status #(
     one_cycle(1, 0, 1, 0, 0, 2, 0, 0, 0, 0, 1, 0, 0, 0);
     // An apply with clear_sticky and CONFIG in one cycle.
     one_cycle(1, 1, 1, 1, 0, 1, 1, 0, 0, 0, 1, 0, -4, 4);
+    // After a report the other bound is unknown: an OVERDUE captured with the
+    // marker of hi, a clear while lo is unknown (the worst debt NONE, as its
+    // marker is), a lo marker that never raises the worst debt, an EXCESS
+    // captured with the marker of lo.
+    one_cycle(1, 1, 0, 1, 0, 0, 0, 0, 0, 0, 0, 0, 2, 3);
+    one_cycle(1, 0, 0, 1, 0, 0, 0, 1, 0, 0, 0, 0, 4, HI_UNKNOWN);
+    one_cycle(1, 1, 0, 1, 0, 0, 1, 0, 0, 0, 0, 0, LO_UNKNOWN, -2);
+    one_cycle(1, 0, 0, 1, 0, 0, 1, 0, 1, 0, 0, 0, LO_UNKNOWN, -3);
+    one_cycle(1, 0, 1, 1, 0, 2, 0, 0, 0, 0, 0, 0, LO_UNKNOWN, 1);
+    one_cycle(1, 0, 0, 1, 2, 2, 0, 0, 0, 0, 0, 0, -8, -6);
     // Random, with consistent events.
     trk = 1;
     cur_sh = 0;
@@ -301,8 +321,16 @@ module tb_dra_status #(
       new_sh = $urandom_range(2, 0);
       lo = $urandom_range(67, 0) - 33;
       hi = lo + $urandom_range(34 - lo, 0);
-      ov = trk && !ref_in && $urandom_range(12, 0) == 0;
-      ex = trk && ref_in && $urandom_range(8, 0) == 0;
+      // Now and then one bound unknown, never both; its class not raised.
+      case ($urandom_range(
+          11, 0
+      ))
+        0: lo = LO_UNKNOWN;
+        1: hi = HI_UNKNOWN;
+        default: ;
+      endcase
+      ov = trk && !ref_in && lo != LO_UNKNOWN && $urandom_range(12, 0) == 0;
+      ex = trk && ref_in && hi != HI_UNKNOWN && $urandom_range(8, 0) == 0;
       bo = ref_in && $urandom_range(8, 0) == 0;
       cf = apply && $urandom_range(1, 0) == 0;
       one_cycle(rst, clear, apply, trk, cur_sh, new_sh, ref_in, ov, ex, bo, cf, $urandom_range(
@@ -326,7 +354,8 @@ module tb_dra_status #(
     missing = "";
     if (n_checks.num() != 14) missing = " a check never evaluated;";
     foreach (n_capture[c]) if (n_capture[c] == 0) missing = {missing, " a class never captured;"};
-    if (n_clear_event == 0 || n_worst_up == 0 || n_worst_down == 0 || n_worst_sat == 0)
+    if (n_clear_event == 0 || n_worst_up == 0 || n_worst_down == 0 || n_worst_sat == 0 ||
+        n_marker_capture == 0 || n_marker_clear == 0)
       missing = {missing, " a case never reached;"};
     if (CNT_W <= 8)
       foreach (n_saturated[c])

@@ -406,7 +406,8 @@ module tb_dra_xstart;
     clear_sticky = 1'b1;
     step;
     repeat_command(CMD_NOP, 12);
-    // Back-to-back REFRESHes pay the debt and then pull in too far: EXCESS.
+    // Back-to-back REFRESHes pay the debt and go on past the pull-in limit: no
+    // EXCESS, as the greatest debt is unknown since the OVERDUE.
     repeat_command(CMD_REF, 16);
     repeat_command(CMD_NOP, 3);
     // Reads and writes do not touch the debt.
@@ -428,6 +429,8 @@ module tb_dra_xstart;
     apply(16'd8, MODE_4X, 4'd1, 4'd1);
     step;
     repeat_command(CMD_NOP, 12);
+    // Both limits 0: the apply makes both bounds known again; the first REFRESH
+    // meets the tick, the two after it are EXCESS.
     apply(16'd4, MODE_1X, 4'd0, 4'd0);
     clear_sticky = 1'b1;
     step;
