@@ -1,6 +1,7 @@
-# Each max-fanout violator of a finished layout: its net, fanout and limit, and
-# the worst setup slack at the slow corner of a timing path through it, or, for a
-# clock-tree net that no data path crosses, of the paths at the flops it drives.
+# Slacks of a finished layout that the final report does not break out: the
+# worst setup (slow) and hold (fast) slack of the paths from the inputs and to
+# the outputs; and each max-fanout violator with the worst slow setup slack of a
+# path through it, or, for a clock-tree net, of the paths at the flops it drives.
 # It loads the layout with the flow's own load script; an unparsed line fails.
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
@@ -15,6 +16,14 @@ proc worst_slack { paths } {
   }
   if { $worst == "none" } { return none }
   return [format %.2f $worst]
+}
+
+# Port paths: both checks at both ends of the block, each of which must exist.
+foreach {label kind corner} {setup max slow hold min fast} {
+  set from_inputs [worst_slack [find_timing_paths -from [all_inputs -no_clocks] -path_delay $kind -corner $corner]]
+  set to_outputs [worst_slack [find_timing_paths -to [all_outputs] -path_delay $kind -corner $corner]]
+  puts "ports: worst $label slack, $corner corner, from inputs $from_inputs ns, to outputs $to_outputs ns"
+  if { $from_inputs == "none" || $to_outputs == "none" } { exit 1 }
 }
 
 sta::redirect_string_begin
