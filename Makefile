@@ -122,9 +122,9 @@ mutants:
 
 # ---------------------------------------------------------------- pnr
 # Release only (not per landing): the stock OpenROAD flow on IHP SG13G2 for
-# one block, BLOCK=<name>, into $(BUILD)/pnr-<block>; then the report reader, the
-# port paths' worst setup and hold slacks and the max-fanout violators with the
-# slack of the paths through them (flow/path_slack.tcl).
+# one block, BLOCK=<name>, into $(BUILD)/pnr-<block>; then the report reader and
+# flow/path_slack.tcl: nets without a wire, the port paths' worst setup and hold
+# slacks, and the max-fanout violators with the slack of the paths through them.
 # The stock flow with the block's settings, in work folder $(1).
 flow_make = $(MAKE) -C $(1) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/$(BLOCK)/config.mk \
   DESIGN_HOME=$(CURDIR) NUM_CORES=$(JOBS) WORK_HOME=$(abspath $(1))
@@ -133,7 +133,7 @@ pnr:
 	$(call flow_make,$(BUILD)/pnr-$(BLOCK))
 	bash flow/report_summary.sh $(BUILD)/pnr-$(BLOCK)
 	$(call flow_make,$(BUILD)/pnr-$(BLOCK)) run RUN_SCRIPT=$(CURDIR)/flow/path_slack.tcl \
-	  RUN_LOG_NAME_STEM=path_slack | grep -E '^(ports|fanout):'; test "$${PIPESTATUS[0]}" -eq 0
+	  RUN_LOG_NAME_STEM=path_slack | grep -E '^(routing|ports|fanout):'; test "$${PIPESTATUS[0]}" -eq 0
 
 clean:
 	rm -rf $(BUILD)

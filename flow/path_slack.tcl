@@ -1,8 +1,8 @@
-# Slacks of a finished layout that the final report does not break out: the
-# worst setup (slow) and hold (fast) slack of the paths from the inputs and to
-# the outputs; and each max-fanout violator with the worst slow setup slack of a
-# path through it, or, for a clock-tree net, of the paths at the flops it drives.
-# It loads the layout with the flow's own load script; an unparsed line fails.
+# Figures of a finished layout that the final report does not break out: signal
+# nets with two or more pins and no wire; the worst setup (slow) and hold (fast)
+# slack of the paths from the inputs and to the outputs; each max-fanout violator
+# with the worst slow setup slack of a path through it, or, for a clock-tree net,
+# of the paths at the flops it drives. An unrouted net or an unparsed line fails.
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
@@ -17,6 +17,18 @@ proc worst_slack { paths } {
   if { $worst == "none" } { return none }
   return [format %.2f $worst]
 }
+
+# Routing: every net that connects two or more pins has a wire.
+set nets 0
+set unwired 0
+foreach net [[ord::get_db_block] getNets] {
+  if { [$net getSigType] == "POWER" || [$net getSigType] == "GROUND" } { continue }
+  if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } { continue }
+  incr nets
+  if { [$net getWire] == "NULL" } { incr unwired }
+}
+puts "routing: $nets signal nets of two or more pins, $unwired without a wire"
+if { $unwired != 0 } { exit 1 }
 
 # Port paths: both checks at both ends of the block, each of which must exist.
 foreach {label kind corner} {setup max slow hold min fast} {
