@@ -87,7 +87,7 @@ What was run for the release, on main unless said otherwise:
 
 - `make lint`, `make test`, `make elab`, `make formal`, `make coverage` and
   `make mutants`, all through `.ci/run` on a clean clone.
-- `make test`: 24 unit runs and 38 top-level runs of the monitor (15 tests,
+- `make test`: 24 unit runs and 40 top-level runs of the monitor (16 tests,
   both parameter sets). Every top-level run checks every output on every cycle
   against the independent reference model (bank state in an associative array
   keyed by bank).
@@ -142,6 +142,7 @@ What was run for the release, on main unless said otherwise:
 | `consistency_fault_two_banks` | two banks forced at once: `consistency_bank` is the lower one |
 | `consistency_fault_open_row` | a row mismatch forced on an OPEN bank |
 | `consistency_quiet` | long legal traffic: `consistency_err` stays low |
+| `missed_beat_stream` | a read on every cycle at latencies needing every slot and all but one, one strobe missing: its DATA_INCOMPLETE report 2 cycles after the missing strobe, every other report 2 cycles after its beat, no OVERFLOW or ORPHAN_DATA |
 
 ## ddr_cmd_spacing
 
@@ -183,20 +184,26 @@ below the pull-in limit after a REFRESH, BANK_OPEN only for a bank provably
 OPEN in its own open-bank view, CONFIG for a setting that cannot be judged
 (zero interval, a limit above 8, reserved mode, or an interval that is not a
 multiple of the 2x or 4x factor). Bounds narrow instead of implying an
-unprovable violation and are clamped to the limit after a report. After a
+unprovable violation. After a report the crossed bound is set to the limit
+and the other becomes unknown (`debt_lo` at the most negative, `debt_hi` at
+the most positive value) until the next apply, device reset or block reset,
+so a controller's recovery from a reported violation is never reported as
+the other class. After a
 device reset the debt waits at (0, 0) (`debt_waiting`) until the first
 REFRESH or ACTIVATE starts the service. Pins to error pulse: 2 cycles.
 Parameters `BANKS=16, ROW_W=16, INTERVAL_W=16, DEBT_W=7, TS_W=16, CNT_W=16`;
 small set `BANKS=4, INTERVAL_W=14, TS_W=8, CNT_W=4`.
 
-Tests: 20 unit runs (six units) and 46 top-level runs: `postpone_limit`,
+Tests: 20 unit runs (six units) and 48 top-level runs: `postpone_limit`,
 `pullin_limit` (each exactly at the limit and one beyond), `fgr_modes`,
 `refresh_bank_open`, `refresh_banks_unknown`, `late_attach_narrowing` (the
 specification's worked example cycle by cycle), `device_reset_exact`,
 `mode_change`, `invalid_settings`, `clear_in_violation`, `legal_random` (zero
 errors), `injected_random`, `reset_in_operation`, `rate_latency`,
 `saturation`, `rescale_corners` (an apply's clamps on both sides, the
-worst-debt floor), `service_before_apply`. The reference model keeps the set of every debt value
+worst-debt floor), `service_before_apply`, `recovery_other_class` (an
+OVERDUE paid back and an EXCESS run out, neither reported as the other
+class; an apply re-arms it). The reference model keeps the set of every debt value
 consistent with the pins and takes its least and greatest member each cycle;
 a controller model keeps its own debt and timer phase, and a watcher checks
 that the controller's true debt lies inside the published bounds.
@@ -293,7 +300,12 @@ No test run fails on main today.
   report OVERDUE for a legal controller that has not yet started its refresh
   service, because nothing on the pins tells initialisation from service; the
   start of service after a device reset is the first REFRESH or ACTIVATE, an
-  assumption the specification states with its consequences.
+  assumption the specification states with its consequences. After a report
+  of one class the other class is not judged until the next apply, device
+  reset or block reset (its bound is unknown): a controller that pulls in too
+  far and later stops refreshing is not reported OVERDUE until then. A system
+  that has handled a report re-arms the other class by applying the setting
+  again.
 - `ddr_cmd_spacing`: `min_spacing` at `AGE_MAX` cannot tell "no pair seen"
   from "a pair 255 or more cycles apart"; bank state is not tracked, so a
   PRECHARGE to a closed bank is judged like any other; the pipeline stage after
