@@ -100,14 +100,24 @@ What was run for the release, on main unless said otherwise:
   mode-register-0 write never carries a reserved field (over decoder and bank
   tracker, no assumption); the mode state comes out of reset at the invalid
   word and never shows a reserved burst code unless the mode is UNKNOWN (which
-  is why the pending queue has no guard for one).
+  is why the pending queue has no guard for one); the report takes the slot
+  finishing now (last beat or missed beat) first and is never left empty when
+  a slot could load.
 - `make pnr` (stock OpenROAD flow, `flow/ddr_cmd_monitor/`), on a clone of
-  main at the commit "Test runner: one function finds the checkers of a file
-  list"; the monitor's RTL, flow settings and the report reader have not
-  changed since (a run on an earlier commit with the same RTL gave the same
-  figures). It took 85 minutes on 8 cores beside other work. The routed
-  netlist of that run was then used by `make netlist-test` and `make xstart`
-  from main (`PNR_WORK` pointing at it).
+  main at the commit "Report: a transaction abandoned by a missed beat is
+  loaded in the cycle of that beat"; the monitor's RTL, flow settings and the
+  report reader have not changed since. It took 39 minutes on 8 cores beside
+  other work. Its last step, `flow/path_slack.tcl`, was run again through
+  `make pnr` on the finished layout after the script gained its net and port
+  figures (the flow had nothing left to rebuild). The routed netlist of that
+  run was then used by `make netlist-test` and `make xstart` from main
+  (`PNR_WORK` pointing at it).
+- Port constraints (`flow/<block>/constraint.sdc`, every block alike): each
+  input arrives 0 to 2.0 ns after the edge (20 % of the period at most, no
+  minimum clock-to-output assumed of its driver) and each output must be
+  valid 2.0 ns before the edge and held 0 ns after it; every input is driven
+  by an `sg13g2_buf_4` and every output loads one `sg13g2_buf_4` input, so the
+  hold checks and slews at the ports are real ones. No timing exception.
 
 | figure | target | measured | measured by |
 |---|---|---|---|
@@ -115,12 +125,13 @@ What was run for the release, on main unless said otherwise:
 | commands acted on per clock, command on every cycle | 1 | 1.000 (10,000 in 10,000 cycles, 3 runs) | `make test`, `one_cmd_per_clock` |
 | RTL line points, branch points, cover points | 90 %, 90 %, all | 68 of 68, 132 of 132, 71 of 71 | `make coverage` |
 | planted faults killed | 30 of 30, at most 2 waived | 30 of 30 killed, none waived | `make mutants` |
-| cells after synthesis, IHP SG13G2 | under 10,000 (architecture estimate) | 9,616 | `make pnr` (synthesis report) |
-| worst setup slack at 10 ns, slow corner, after route | no negative slack | +1.22 ns, 0 setup violations | `make pnr` (`6_finish.rpt`, read by `flow/report_summary.sh`) |
+| cells after synthesis, IHP SG13G2 | under 10,000 (architecture estimate) | 9,746 | `make pnr` (synthesis report) |
+| worst setup slack at 10 ns, slow corner, after route | no negative slack | +1.80 ns, 0 setup violations | `make pnr` (`6_finish.rpt`, read by `flow/report_summary.sh`) |
 | worst hold slack, fast corner, after route | no negative slack | +0.13 ns, 0 hold violations | `make pnr` (as above) |
-| routing | every net routed, no router DRC violation | 11,031 signal nets all wired; router DRC clean after 8 iterations; 0 antenna, slew and capacitance violations | `make pnr` (`5_route_drc.rpt` empty) |
-| max-fanout warnings | none on a path under 1 ns of slack | 89, all clock-tree nets (`clknet_0_clk`, 88 `clknet_leaf_*`), on no data path; the flops they clock have at least +1.22 ns | `make pnr` (`flow/fanout_slack.tcl`) |
-| synthesized netlist, one top-level test | passes | `random_mixed` seed 1 passes on the flow's netlist with the PDK's Liberty cells: 1,099,549 checks, 0 errors | `make netlist-test` |
+| port paths after route: from inputs, to outputs | no negative slack | setup (slow) +3.35 ns, +6.29 ns; hold (fast) +0.19 ns, +0.45 ns; the clock-tree step inserted 82 hold buffers for 85 endpoints | `make pnr` (`flow/path_slack.tcl`; buffers from the flow's `4_1_cts.log`) |
+| routing | every net routed, no router DRC violation | 11,266 signal nets of two or more pins, 0 without a wire; router DRC clean after 8 iterations; 0 antenna, slew and capacitance violations | `make pnr` (`flow/path_slack.tcl`; `5_route_drc.rpt` empty) |
+| max-fanout warnings | none on a path under 1 ns of slack | 90, all clock-tree nets (`clknet_0_clk`, which drives clock buffers only, and 89 `clknet_leaf_*`), on no data path; the flops they clock have at least +1.80 ns | `make pnr` (`flow/path_slack.tcl`) |
+| synthesized netlist, one top-level test | passes | `random_mixed` seed 1 passes on the flow's netlist with the PDK's Liberty cells: 1,097,414 checks, 0 errors | `make netlist-test` |
 | routed netlist from X in Icarus | every control output known after reset | one-edge reset, then 681 cycles with traffic: 108,279 control-output bits checked, 0 X or Z | `make xstart` |
 
 ### The top-level tests
@@ -238,13 +249,15 @@ write whose data never comes abandoned by the monitor and seen here as LOST.
 |---|---|---|---|---|---|
 | judged per clock, input every cycle | 1 | 1.000 (100 in 100) | 1.000 | 1.000 (600 in 600) | `make test`, `rate_latency` |
 | latency, pins (tap) to error pulse | the specification's | 3 cycles (`m_viol_valid`, empty FIFO) | 2 cycles | 3 cycles | `make test`, `rate_latency` |
-| cells after synthesis, IHP SG13G2 | - | 10,374 | 2,830 | 9,324 | `make synth BLOCK=<block>` |
-| worst setup slack at 10 ns, slow corner, floorplan | no negative slack | +5.42 ns | +2.21 ns | +4.39 ns | `make synth BLOCK=<block>` |
+| cells after synthesis, IHP SG13G2 | - | 10,374 | 2,958 | 9,324 | `make synth BLOCK=<block>` |
+| worst setup slack at 10 ns, slow corner, floorplan | no negative slack | +5.41 ns | +2.71 ns | +4.37 ns | `make synth BLOCK=<block>` |
 
 `make synth` runs the stock flow with the block's `flow/<block>/config.mk`
 as far as the floorplan, where the flow first reports timing (no placement or
-wire parasitics, ideal clocks); the figures are from one run on main.
-`make pnr` has not been run on the companion blocks.
+wire parasitics, ideal clocks); the figures are from one run on main with
+the port constraints of the monitor's section (minimum delays, driving cell,
+load). `make pnr` has not been run on the companion blocks, so their hold
+slack, at the ports or elsewhere, has not been measured.
 
 ## Known issues
 
