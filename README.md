@@ -59,9 +59,10 @@ Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys
 default. The test command is `make test`. CI runs `bash .ci/run`, which checks
 the tools and runs `make lint`, `make test`, `make elab`, `make formal`,
 `make coverage` and `make mutants` from a clean `build/`; on a clean clone
-with an empty `HOME` it passed in 26 minutes on 8 cores with a layout
-running beside it (246 runs of `make test`, all passed; `build/` peaked at
-about 1 GB, since each build keeps only its executable).
+with an empty `HOME` it passed in 16 minutes on 8 cores on an otherwise
+idle machine (250 runs of `make test`, all passed). Each build keeps only its
+executable; `build/` peaked at about 1 GB in an earlier full run (not
+measured in the latest).
 
 Every simulation is built with `--x-assign unique --x-initial unique` and run
 with `+verilator+rand+reset+2` and a fixed seed, with all checkers bound and
@@ -123,7 +124,7 @@ What was run for the release, on main unless said otherwise:
 |---|---|---|---|
 | report latency, last data beat on the pins to `m_txn_valid`, ready high | at most 2 cycles | 2 cycles in every top-level run (largest seen) | `make test` (printed by every top-level test) |
 | commands acted on per clock, command on every cycle | 1 | 1.000 (10,000 in 10,000 cycles, 3 runs) | `make test`, `one_cmd_per_clock` |
-| RTL line points, branch points, cover points | 90 %, 90 %, all | 68 of 68, 132 of 132, 71 of 71 | `make coverage` |
+| RTL line points, branch points, cover points | 90 %, 90 %, all | 68 of 68, 136 of 136, 72 of 72 | `make coverage` |
 | planted faults killed | 30 of 30, at most 2 waived | 30 of 30 killed, none waived | `make mutants` |
 | cells after synthesis, IHP SG13G2 | under 10,000 (architecture estimate) | 9,746 | `make pnr` (synthesis report) |
 | worst setup slack at 10 ns, slow corner, after route | no negative slack | +1.80 ns, 0 setup violations | `make pnr` (`6_finish.rpt`, read by `flow/report_summary.sh`) |
