@@ -295,6 +295,10 @@ No test run fails on main today.
   its new line; m26's drawn statement (the monitor-reset load of the mode
   resolution) now loads UNKNOWN, so its row keeps that statement with a wrong
   reset resolution as the fault.
+- The report latency printed by every monitor top-level run is measured on
+  complete reports only; the 2-cycle report of a missed beat is checked by
+  `missed_beat_stream` and, in every run, by the scoreboard's cycle-by-cycle
+  comparison with the model.
 - Verilator 5.052 mis-samples a net declared inside a generate loop when it
   is used in `$past` or before `|=>`; the checkers avoid that pattern. A new
   checker that uses it may fire falsely or miss a fault.
