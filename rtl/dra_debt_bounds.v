@@ -55,7 +55,6 @@ module dra_debt_bounds #(
   wire signed [     DEBT_W-1:0] start_add;
   reg signed  [     DEBT_W-1:0] lo_next;
   reg signed  [     DEBT_W-1:0] hi_next;
-  reg                           known_next;
   wire                          tracking_next;
 
   wire signed [     DEBT_W-1:0] lim_hi;
@@ -176,7 +175,6 @@ module dra_debt_bounds #(
   // the full range when nothing was tracked before. Only the tracking row can
   // leave a bound unknown.
   always @* begin
-    known_next = 1'b1;
     if (dev_reset) begin
       lo_next = DEBT_ZERO;
       hi_next = DEBT_ZERO;
@@ -196,9 +194,8 @@ module dra_debt_bounds #(
       lo_next = ctrl_lo;
       hi_next = ctrl_hi;
     end else if (tracking) begin
-      lo_next    = lo_judged;
-      hi_next    = hi_judged;
-      known_next = lo_judged_known && hi_judged_known;
+      lo_next = lo_judged;
+      hi_next = hi_judged;
     end else begin
       lo_next = DEBT_ZERO;
       hi_next = DEBT_ZERO;
@@ -216,7 +213,9 @@ module dra_debt_bounds #(
     end else begin
       lo_reg      <= lo_next;
       hi_reg      <= hi_next;
-      exact_reg   <= tracking_next && known_next && (lo_next == hi_next);
+      // Never both unknown, and a known bound lies inside the limits, so a
+      // marker never equals the other bound: equal bounds are known ones.
+      exact_reg   <= tracking_next && (lo_next == hi_next);
       waiting_reg <= waiting_next;
     end
   end
