@@ -1,6 +1,7 @@
-// dcm_report: picks one finished transaction per cycle (the one finishing in
-// this cycle's step 2 first, else the oldest finished slot) and registers it
-// onto m_txn_* under valid/ready; tells the queue which slot it captured.
+// dcm_report: picks one finished transaction per cycle (the oldest slot kept
+// by a stall, else the one finishing in this cycle's step 2, else the oldest
+// finished slot) and registers it onto m_txn_* under valid/ready; tells the
+// queue which slot it captured.
 module dcm_report #(
     parameter PEND_DEPTH = 8,
     parameter BA_W       = 4,
@@ -63,11 +64,16 @@ module dcm_report #(
   reg     [               TS_W-1:0] m_txn_issue_ts_reg;
   reg     [               TS_W-1:0] m_txn_end_ts_reg;
 
-  // Finished slots (DONE or ABANDONED at the start of the cycle) and the
-  // oldest of them, decoded in parallel per slot from the age matrix.
+  // Finished slots (DONE or ABANDONED at the start of the cycle). A kept slot
+  // finished in step 2 while the register could not load: DONE, or abandoned
+  // DATA_INCOMPLETE. The pool is the kept slots if there are any, else every
+  // finished slot; its oldest is decoded per slot from the age matrix.
   wire    [         PEND_DEPTH-1:0] slot_finished;
   wire    [         PEND_DEPTH-1:0] slot_abandoned;
+  wire    [         PEND_DEPTH-1:0] slot_kept;
   wire    [PEND_DEPTH*REASON_W-1:0] slot_reason_rpt;
+  wire                              any_kept;
+  wire    [         PEND_DEPTH-1:0] slot_pool;
   wire    [         PEND_DEPTH-1:0] slot_oldest;
 
   wire                              can_load;
@@ -77,10 +83,11 @@ module dcm_report #(
   wire                              any_now;
   wire                              any_complete;
   wire                              any_finished;
+  wire                              bypass;
   wire                              load;
 
   // Two AND-OR multiplexers: one selected by the slot finishing now (late,
-  // from this cycle's strobes), one by the oldest finished slot (from
+  // from this cycle's strobes), one by the oldest slot of the pool (from
   // registers only). The late select meets only the final 2:1 choice.
   reg                               old_abandoned;
   reg     [           REASON_W-1:0] old_reason;
@@ -114,14 +121,19 @@ module dcm_report #(
       wire [LIFE_W-1:0] life = slot_life_flat[slot*LIFE_W+:LIFE_W];
       assign slot_finished[slot] = (life == LIFE_DONE) || (life == LIFE_ABANDONED);
       assign slot_abandoned[slot] = (life == LIFE_ABANDONED);
+      assign slot_kept[slot] = (life == LIFE_DONE) || ((life == LIFE_ABANDONED) &&
+          (slot_reason_flat[slot*REASON_W+:REASON_W] == REASON_DATA_INCOMPLETE));
       // Only an abandoned slot's reason counts: a DONE slot reports NONE.
       assign slot_reason_rpt[slot*REASON_W+:REASON_W] =
           slot_abandoned[slot] ? slot_reason_flat[slot*REASON_W+:REASON_W] : REASON_NONE;
-      // Oldest: no other finished slot holds an earlier column command.
-      assign slot_oldest[slot] = slot_finished[slot] &&
-          !(|(slot_older_flat[slot*PEND_DEPTH+:PEND_DEPTH] & slot_finished));
+      // Oldest: no other slot of the pool holds an earlier column command.
+      assign slot_oldest[slot] = slot_pool[slot] &&
+          !(|(slot_older_flat[slot*PEND_DEPTH+:PEND_DEPTH] & slot_pool));
     end
   endgenerate
+
+  assign any_kept  = |slot_kept;
+  assign slot_pool = any_kept ? slot_kept : slot_finished;
 
   always @* begin
     old_abandoned = 1'b0;
@@ -184,15 +196,17 @@ module dcm_report #(
   // No report is captured while the monitor is held in reset.
   assign load = rst_n && can_load && (any_now || any_finished);
 
-  // The transaction finishing now bypasses its slot's life register and has
-  // first claim on the output register, complete or abandoned by a missed
-  // beat alike: otherwise a missed beat inside a back-to-back stream would
-  // wait behind every later completion, holding its slot.
-  assign sel_outcome = any_complete ? OUTCOME_COMPLETE : any_now ? OUTCOME_ABANDONED : old_abandoned;
-  assign sel_reason = any_complete ? REASON_NONE : any_now ? REASON_DATA_INCOMPLETE : old_reason;
-  assign sel_end_ts = any_now ? ts_now : old_end_ts;
+  // Step-2 finishes are published in the order they finished: one kept by a
+  // stall goes before the one finishing now, which bypasses its slot's life
+  // register when nothing is kept. A missed beat takes the same route as a
+  // last beat, or in a back-to-back stream it would wait behind every later
+  // completion, holding its slot. Command abandons wait for a free cycle.
+  assign bypass = any_now && !any_kept;
+  assign sel_outcome = !bypass ? old_abandoned : any_complete ? OUTCOME_COMPLETE : OUTCOME_ABANDONED;
+  assign sel_reason = !bypass ? old_reason : any_complete ? REASON_NONE : REASON_DATA_INCOMPLETE;
+  assign sel_end_ts = bypass ? ts_now : old_end_ts;
 
-  assign slot_release = (any_now ? slot_now : slot_oldest) & {PEND_DEPTH{load}};
+  assign slot_release = (bypass ? slot_now : slot_oldest) & {PEND_DEPTH{load}};
   assign rpt_load = load;
   assign rpt_abandoned = load && (sel_outcome == OUTCOME_ABANDONED);
 
@@ -216,14 +230,14 @@ module dcm_report #(
       m_txn_outcome_reg    <= sel_outcome;
       m_txn_reason_reg     <= sel_reason;
       m_txn_end_ts_reg     <= sel_end_ts;
-      m_txn_dir_reg        <= any_now ? cpl_dir : old_dir;
-      m_txn_bank_reg       <= any_now ? cpl_bank : old_bank;
-      m_txn_row_reg        <= any_now ? cpl_row : old_row;
-      m_txn_row_flag_reg   <= any_now ? cpl_row_res : old_row_res;
-      m_txn_col_reg        <= any_now ? cpl_col : old_col;
-      m_txn_burst_len_reg  <= any_now ? cpl_bl : old_bl;
-      m_txn_burst_flag_reg <= any_now ? cpl_burst_res : old_burst_res;
-      m_txn_issue_ts_reg   <= any_now ? cpl_issue_ts : old_issue_ts;
+      m_txn_dir_reg        <= bypass ? cpl_dir : old_dir;
+      m_txn_bank_reg       <= bypass ? cpl_bank : old_bank;
+      m_txn_row_reg        <= bypass ? cpl_row : old_row;
+      m_txn_row_flag_reg   <= bypass ? cpl_row_res : old_row_res;
+      m_txn_col_reg        <= bypass ? cpl_col : old_col;
+      m_txn_burst_len_reg  <= bypass ? cpl_bl : old_bl;
+      m_txn_burst_flag_reg <= bypass ? cpl_burst_res : old_burst_res;
+      m_txn_issue_ts_reg   <= bypass ? cpl_issue_ts : old_issue_ts;
     end
   end
 
