@@ -311,8 +311,8 @@ into a flop that may be metastable). The synchronized word is normalised: an
 invalid word becomes all zeros, the *invalid word*. It is then filtered:
 ``prev <= word`` every edge, and ``accepted <= word`` at an edge where
 ``word == prev``. A word is therefore accepted only after it has been
-identical on two consecutive cycles; a multi-bit change caught mid-skew never
-is. ``prev`` and ``accepted`` are control state, reset to the invalid word. In
+identical on two consecutive cycles, so a multi-bit change whose bits reach
+the pins less than one clock period apart is never accepted mid-skew. ``prev`` and ``accepted`` are control state, reset to the invalid word. In
 the first cycle after a monitor reset the synchronizer still holds a sample
 taken before the last reset edge (a power-up value if the clock had not run
 before it), so the filter sees the invalid word in that cycle: only pin
@@ -451,20 +451,30 @@ Report
 A slot's report goes out through one output register, ``m_txn_*``. In each
 cycle in which the register can load (``!m_txn_valid || m_txn_ready``):
 
-1. a transaction finishing in this cycle's step 2 is loaded directly from its
-   slot: one completing (outcome 0), else one abandoned DATA_INCOMPLETE by a
-   missed beat (outcome 1); at most one window is active, so there is at most
-   one such transaction, and its slot never shows DONE or ABANDONED;
-2. else the oldest finished slot (DONE or ABANDONED at the start of the cycle)
-   is loaded;
-3. else ``m_txn_valid`` goes low.
+1. the oldest *kept* slot is loaded: a slot that finished in step 2 of an
+   earlier cycle while the register could not load, so DONE, or ABANDONED
+   with reason DATA_INCOMPLETE, at the start of the cycle;
+2. else a transaction finishing in this cycle's step 2 is loaded directly
+   from its slot: one completing (outcome 0), else one abandoned
+   DATA_INCOMPLETE by a missed beat (outcome 1); at most one window is
+   active, so there is at most one such transaction;
+3. else the oldest finished slot (DONE or ABANDONED at the start of the cycle,
+   so here one abandoned by a command or a device reset) is loaded;
+4. else ``m_txn_valid`` goes low.
 
-The slot loaded is FREE from the next cycle. While ``m_txn_valid &&
-!m_txn_ready`` every ``m_txn_*`` output holds; a transaction completing or
-missing its beat then is kept as DONE or ABANDONED. A missed beat is loaded at
-once because otherwise, in a back-to-back stream, a completion in every later
-cycle would take the register first and its slot would stay occupied until
-the stream ends, dropping column commands as OVERFLOW. A transfer happens at an edge where ``m_txn_valid &&
+Oldest is by column command (the age matrix). The slot loaded is FREE from the
+next cycle. While ``m_txn_valid && !m_txn_ready`` every ``m_txn_*`` output
+holds; a transaction completing or missing its beat then is kept, as DONE or
+as ABANDONED DATA_INCOMPLETE, and so is one finishing in step 2 while a kept
+slot takes the register. So the transactions that finish in step 2 are
+published in the order in which they finished. Kept slots go by column
+command; within one direction that is the order of their windows (one latency,
+windows never overlap). A later column command of the other direction with a
+shorter latency can finish first; if both were kept, they go in command order.
+A missed beat takes the same route as a last beat because otherwise, in a
+back-to-back stream, a completion in every later cycle would take the register
+first and its slot would stay occupied until the stream ends, dropping column
+commands as OVERFLOW. A transfer happens at an edge where ``m_txn_valid &&
 m_txn_ready``. A LIVE transaction is never published.
 
 No report is loaded at an edge with ``rst_n`` low. While ``m_txn_valid`` is
@@ -473,13 +483,15 @@ and reason NONE for a complete transaction, outcome 1
 with a non-zero reason for an abandoned one; the snapshot fields; end stamp =
 the S1 cycle it completed or was abandoned.
 
-*Latency.* With ``m_txn_ready`` high, a transaction whose last beat is on the
-pins in cycle *n* has ``m_txn_valid`` high with its report in cycle *n+2* (the
-report register loads at the end of the S1 cycle *n+1*). The target is at most
-2 cycles; the design gives exactly 2. A transaction whose beat is missing in
-pin cycle *n* is reported in cycle *n+2* in the same way. Every other
-finished transaction is loaded, oldest first, in a cycle in which nothing
-finishes in step 2.
+*Latency.* With ``m_txn_ready`` high since the last kept slot was loaded, a
+transaction whose last beat is on the pins in cycle *n* has ``m_txn_valid``
+high with its report in cycle *n+2* (the report register loads at the end of
+the S1 cycle *n+1*). The target is at most 2 cycles; the design gives exactly
+2. A transaction whose beat is missing in pin cycle *n* is reported in cycle
+*n+2* in the same way. With ``m_txn_ready`` high throughout nothing is ever
+kept. After a stall, the reports that follow it wait behind the kept slots
+until they have gone. A transaction abandoned by a command is loaded, oldest
+first, in a cycle with nothing kept and nothing finishing in step 2.
 
 Counters ``completed_count`` and ``abandoned_count`` count reports as they are
 loaded into the output register.

@@ -143,7 +143,9 @@ port                       dir     width         meaning
 ``s_txn_valid``            in      1             tapped stream: a report is offered
 ``s_txn_ready``            in      1             tapped stream: the consumer takes it (observed)
 ``s_txn_outcome``          in      1             0 complete, 1 abandoned
-``s_txn_reason``           in      4             abandon reason (not used by any verdict)
+``s_txn_reason``           in      4             abandon reason: UNFRAMED (8) marks an abandoned
+                                                  transfer that raises no class (verdict table);
+                                                  no other code changes a verdict
 ``s_txn_dir``              in      1             0 read, 1 write
 ``s_txn_bank``             in      BA_W          bank
 ``s_txn_row``              in      ROW_W         row
@@ -299,8 +301,8 @@ takes part in C5 with its region as configured; an empty region (C2) overlaps
 nothing. A failing stream is flagged on
 ``stream_cfg_err`` and claims nothing: transfers in its region are not judged.
 A CONFIG event is raised once per check cycle in which at least one enabled
-stream fails; an apply with every stream disabled raises nothing and judges
-nothing.
+stream fails; an apply with every stream disabled raises no CONFIG and claims
+nothing (UNPLACED still counts transfers without an address).
 
 Anchoring, the expected-next rule and wrap
 ==========================================
@@ -330,11 +332,21 @@ complete     known, otherwise               JUMP             known, wrap ? base 
 abandoned    known, ``addr == expect``      LOST             known, wrap ? base : next  +1 on wrap
 abandoned    unknown, or ``addr !=          LOST             unchanged                  unchanged
              expect``
+unframed     known, ``addr == expect``      none             known, wrap ? base : next  +1 on wrap
+unframed     unknown, or ``addr !=          none             unchanged                  unchanged
+             expect``
 ===========  =============================  ===============  =========================  ===========
+
+*Unframed* is an abandoned transfer with reason UNFRAMED; *abandoned* is one
+with any other reason. The monitor publishes UNFRAMED when it did not frame
+the data (its mode unknown), so such a report says nothing of whether the
+data came and is no evidence of a hole ("DDR Monitors", section 6). It moves
+the position as an abandoned transfer does, and it still counts in
+``txn_count`` and ``claimed_count``.
 
 In addition, a claimed *complete* transfer whose burst is not known, or whose
 code differs from the stream's, raises BURST (the anchor included). An
-abandoned transfer is never judged for BURST.
+abandoned or unframed transfer is never judged for BURST.
 
 So the position follows the transfer after a JUMP or SHORT_FRAME (a skipped
 burst is one error, not two), and an abandoned transfer at the expected
@@ -346,8 +358,9 @@ that moves the position past the region's end adds one, whatever came before
 it in the frame. So the partial frame after an anchor in mid-region (a late
 attach, or the first transfer after an apply or an UNPLACED) counts at its
 wrap, and so does a frame that held a JUMP, a LOST or a BURST, or whose wrap
-is itself a JUMP or an abandoned transfer at the expected address. A frame
-restarted early (SHORT_FRAME) never reaches the end and is not counted.
+is itself a JUMP or an abandoned or unframed transfer at the expected address.
+A frame restarted early (SHORT_FRAME) never reaches the end and is not
+counted.
 
 *Unplaced.* A transfer taken by the tap whose row flag is not KNOWN, judged in
 S2 with ``cfg_applied`` high, raises UNPLACED and is otherwise not judged. It
@@ -391,7 +404,7 @@ JUMP            1     claimed, complete, position known, ``addr != expect``,    
                       ``addr != base``
 SHORT_FRAME     2     claimed, complete, position known, ``addr != expect``,    short_frame_count
                       ``addr == base``
-LOST            3     claimed, abandoned                                        lost_count
+LOST            3     claimed, abandoned, reason not UNFRAMED                   lost_count
 BURST           4     claimed, complete, burst not known or code not the        burst_count
                       stream's
 UNPLACED        5     row flag not KNOWN, ``cfg_applied`` high in S2            unplaced_count
@@ -476,6 +489,7 @@ port                   dir   width        meaning
 ``cfg_map``            in    1            map in force (from dfs_config, registered there)
 ``tap_valid``          out   1            T register: a transfer was taken at the last edge
 ``tap_outcome``        out   1            T register
+``tap_unframed``       out   1            comb: outcome abandoned and reason UNFRAMED
 ``tap_dir``            out   1            T register
 ``tap_addr``           out   ADDR_W       comb: linear address by ``cfg_map``
 ``tap_placed``         out   1            comb: row flag KNOWN
@@ -527,6 +541,7 @@ port                   dir   width          meaning
 ``match_valid``        out   1              M register: a transfer in S2
 ``match_addr``         out   ADDR_W         M register
 ``match_outcome``      out   1              M register
+``match_unframed``     out   1              M register: ``tap_unframed``
 ``match_burst_ok``     out   1              M register: burst known and equal to the matched
                                             stream's code
 ``match_issue_ts``     out   TS_W           M register
@@ -555,6 +570,7 @@ port                   dir   width        meaning
 ``drop``               in    1            this stream's ``unplaced_drop`` bit
 ``match_addr``,        in    as region    S2 fields of the transfer
 ``match_outcome``,           match
+``match_unframed``,
 ``match_burst_ok``,
 ``match_next``,
 ``match_wrap``,
@@ -603,8 +619,9 @@ What the block cannot see
 
 It sees reports, not pins: a transaction the producer never published (an
 overflow of the monitor's queue) is invisible here and shows, at most, as a
-JUMP on the next burst. It has no payload, so a burst written in order with
-wrong data passes (payload integrity belongs to another companion block). A
+JUMP on the next burst. Nor does it see whether the data of an UNFRAMED
+transfer came: the producer did not frame it, so it raises nothing. It has no
+payload, so a burst written in order with wrong data passes (payload integrity belongs to another companion block). A
 transfer whose row is unknown has no address: it is counted, and it costs the
 streams of its direction their position rather than inventing a verdict. The
 position of a stream before its anchor is unknown, never assumed.
@@ -626,6 +643,10 @@ skipped, repeated, step back      one JUMP each, position follows the transfer
 frame restarted early             SHORT_FRAME, no frame counted
 abandoned write in a region       LOST once; at the expected address the next burst is in
                                   order; elsewhere the position is unchanged
+unframed transfers in a region    a walk of abandoned UNFRAMED transfers raises no LOST, no
+                                  ``stream_err``, no first error and counts in ``txn_count``
+                                  and ``claimed_count``; an abandon of another reason still
+                                  gives LOST
 wrong burst length                BURST for a wrong code, for burst flag UNKNOWN, on an anchor
 rows flagged unknown              UNPLACED counted, streams of that direction lose position,
                                   re-anchor without error
@@ -642,12 +663,19 @@ rate and latency                  a transfer every cycle: transfers judged per c
 system case                       ``ddr_cmd_monitor`` driven from the command pins, its report
                                   port on the tap; frames written and read; one dropped
                                   write (missing data strobe) detected as LOST
+system, consumer stalls           the same, a raster walk with bursts one every few cycles and
+                                  the consumer holding ``m_txn_ready`` low for short spells:
+                                  no JUMP, SHORT_FRAME or OVERFLOW
+system, reset without mode pins   the monitor with ``cfg_valid`` low and its mode from a mode
+                                  write, reset mid-walk, then a walk on a newly activated row
+                                  reported UNFRAMED: no LOST
 ================================  ===========================================================
 
 Cover points a bench must hit: every class raised; JUMP with BURST in one
 cycle; CONFIG with a transfer class in one check cycle; each of C1 to C5;
 anchor on a complete transfer; an abandoned transfer not anchoring; LOST at
-the expected address and elsewhere; a wrap on every stream; a wrap by an
+the expected address and elsewhere; an unframed transfer at the expected
+address and elsewhere, raising nothing; a wrap on every stream; a wrap by an
 abandoned transfer; frame count and a class counter at saturation (``CNT_W=4``
 in a unit bench); UNPLACED dropping a known position; both address maps with a
 burst crossing a column boundary; transfers in consecutive cycles on one

@@ -71,6 +71,7 @@ module ddr_frame_addr_seq #(
   // Tap (T registers, S1 inputs).
   wire                          tap_valid;
   wire                          tap_outcome;
+  wire                          tap_unframed;
   wire                          tap_dir;
   wire [            ADDR_W-1:0] tap_addr;
   wire                          tap_placed;
@@ -95,6 +96,7 @@ module ddr_frame_addr_seq #(
   wire                          match_valid;
   wire [            ADDR_W-1:0] match_addr;
   wire                          match_outcome;
+  wire                          match_unframed;
   wire                          match_burst_ok;
   wire [              TS_W-1:0] match_issue_ts;
   wire [              TS_W-1:0] match_end_ts;
@@ -136,6 +138,7 @@ module ddr_frame_addr_seq #(
       .cfg_map         (cfg_map_cur),
       .tap_valid       (tap_valid),
       .tap_outcome     (tap_outcome),
+      .tap_unframed    (tap_unframed),
       .tap_dir         (tap_dir),
       .tap_addr        (tap_addr),
       .tap_placed      (tap_placed),
@@ -182,6 +185,7 @@ module ddr_frame_addr_seq #(
       .rst_n            (rst_n),
       .tap_valid        (tap_valid),
       .tap_outcome      (tap_outcome),
+      .tap_unframed     (tap_unframed),
       .tap_dir          (tap_dir),
       .tap_addr         (tap_addr),
       .tap_placed       (tap_placed),
@@ -199,6 +203,7 @@ module ddr_frame_addr_seq #(
       .match_valid      (match_valid),
       .match_addr       (match_addr),
       .match_outcome    (match_outcome),
+      .match_unframed   (match_unframed),
       .match_burst_ok   (match_burst_ok),
       .match_issue_ts   (match_issue_ts),
       .match_end_ts     (match_end_ts),
@@ -225,6 +230,7 @@ module ddr_frame_addr_seq #(
           .drop          (unplaced_drop[stream]),
           .match_addr    (match_addr),
           .match_outcome (match_outcome),
+          .match_unframed(match_unframed),
           .match_burst_ok(match_burst_ok),
           .match_next    (match_next),
           .match_wrap    (match_wrap),

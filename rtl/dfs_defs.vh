@@ -22,6 +22,8 @@ localparam BL_W = 3;
 localparam BL_MIN = 3'd1;
 localparam BL_MAX = 3'd4;
 localparam REASON_W = 4;
+// The one abandon reason that is no hole: the monitor did not frame the data.
+localparam REASON_UNFRAMED = 4'd8;
 
 // A code's burst is 2**code beats: the longest spans BEAT_BITS low address
 // bits, and its beat count needs one bit more.

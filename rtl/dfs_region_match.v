@@ -11,6 +11,7 @@ module dfs_region_match #(
     input  wire                          rst_n,
     input  wire                          tap_valid,
     input  wire                          tap_outcome,
+    input  wire                          tap_unframed,
     input  wire                          tap_dir,
     input  wire [            ADDR_W-1:0] tap_addr,
     input  wire                          tap_placed,
@@ -28,6 +29,7 @@ module dfs_region_match #(
     output wire                          match_valid,
     output wire [            ADDR_W-1:0] match_addr,
     output wire                          match_outcome,
+    output wire                          match_unframed,
     output wire                          match_burst_ok,
     output wire [              TS_W-1:0] match_issue_ts,
     output wire [              TS_W-1:0] match_end_ts,
@@ -61,6 +63,7 @@ module dfs_region_match #(
   reg                placed_reg;
   reg  [ ADDR_W-1:0] addr_reg;
   reg                outcome_reg;
+  reg                unframed_reg;
   reg                burst_ok_reg;
   reg  [ ADDR_W-1:0] base_reg;
   reg  [  END_W-1:0] end_reg;
@@ -125,6 +128,7 @@ module dfs_region_match #(
       placed_reg   <= 1'b0;
       addr_reg     <= {ADDR_W{1'b0}};
       outcome_reg  <= 1'b0;
+      unframed_reg <= 1'b0;
       burst_ok_reg <= 1'b0;
       base_reg     <= {ADDR_W{1'b0}};
       end_reg      <= {END_W{1'b0}};
@@ -138,6 +142,7 @@ module dfs_region_match #(
       placed_reg   <= tap_placed;
       addr_reg     <= tap_addr;
       outcome_reg  <= tap_outcome;
+      unframed_reg <= tap_unframed;
       burst_ok_reg <= burst_ok;
       base_reg     <= hit_base;
       end_reg      <= hit_end;
@@ -160,6 +165,7 @@ module dfs_region_match #(
   assign match_valid = valid_reg;
   assign match_addr = addr_reg;
   assign match_outcome = outcome_reg;
+  assign match_unframed = unframed_reg;
   assign match_burst_ok = burst_ok_reg;
   assign match_issue_ts = issue_ts_reg;
   assign match_end_ts = end_ts_reg;

@@ -13,6 +13,7 @@ module dfs_stream_tracker #(
     input  wire              drop,
     input  wire [ADDR_W-1:0] match_addr,
     input  wire              match_outcome,
+    input  wire              match_unframed,
     input  wire              match_burst_ok,
     input  wire [ADDR_W-1:0] match_next,
     input  wire              match_wrap,
@@ -53,12 +54,13 @@ module dfs_stream_tracker #(
   assign in_order  = known_reg && (match_addr == expect_reg);
   // A complete transfer always moves the position (anchor or follow); an
   // abandoned one only where it filled the expected slot, so a hole costs one
-  // LOST and the next burst is still in order.
+  // LOST and the next burst is still in order. An unframed abandon moves the
+  // position the same way but is no evidence of a hole, so it raises nothing.
   assign advance   = claim && (complete || in_order);
 
   assign jump_evt  = claim && complete && known_reg && !in_order && !match_at_base;
   assign short_evt = claim && complete && known_reg && !in_order && match_at_base;
-  assign lost_evt  = claim && !complete;
+  assign lost_evt  = claim && !complete && !match_unframed;
   assign burst_evt = claim && complete && !match_burst_ok;
   assign any_err   = jump_evt || short_evt || lost_evt || burst_evt;
 

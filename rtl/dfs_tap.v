@@ -1,6 +1,6 @@
 // dfs_tap: T registers of the tapped transaction stream (a transfer is valid and
-// ready together) and, on them, the address map, the placed flag and the burst
-// resolution that the region match needs in S1.
+// ready together) and, on them, the address map, the placed flag, the burst
+// resolution and the unframed flag that the region match needs in S1.
 module dfs_tap #(
     parameter BA_W   = 4,
     parameter ROW_W  = 16,
@@ -13,11 +13,7 @@ module dfs_tap #(
     input  wire              s_txn_valid,
     input  wire              s_txn_ready,
     input  wire              s_txn_outcome,
-    // The abandon reason is part of the tapped report but changes no verdict:
-    // every abandoned transfer inside a region is a hole, whatever its cause.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [       3:0] s_txn_reason,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire              s_txn_dir,
     input  wire [  BA_W-1:0] s_txn_bank,
     input  wire [ ROW_W-1:0] s_txn_row,
@@ -30,6 +26,7 @@ module dfs_tap #(
     input  wire              cfg_map,
     output wire              tap_valid,
     output wire              tap_outcome,
+    output wire              tap_unframed,
     output wire              tap_dir,
     output wire [ADDR_W-1:0] tap_addr,
     output wire              tap_placed,
@@ -41,17 +38,18 @@ module dfs_tap #(
 
   `include "dfs_defs.vh"
 
-  reg             valid_reg;
-  reg             outcome_reg;
-  reg             dir_reg;
-  reg [ BA_W-1:0] bank_reg;
-  reg [ROW_W-1:0] row_reg;
-  reg [RES_W-1:0] row_flag_reg;
-  reg [COL_W-1:0] col_reg;
-  reg [ BL_W-1:0] burst_len_reg;
-  reg [RES_W-1:0] burst_flag_reg;
-  reg [ TS_W-1:0] issue_ts_reg;
-  reg [ TS_W-1:0] end_ts_reg;
+  reg                valid_reg;
+  reg                outcome_reg;
+  reg [REASON_W-1:0] reason_reg;
+  reg                dir_reg;
+  reg [    BA_W-1:0] bank_reg;
+  reg [   ROW_W-1:0] row_reg;
+  reg [   RES_W-1:0] row_flag_reg;
+  reg [   COL_W-1:0] col_reg;
+  reg [    BL_W-1:0] burst_len_reg;
+  reg [   RES_W-1:0] burst_flag_reg;
+  reg [    TS_W-1:0] issue_ts_reg;
+  reg [    TS_W-1:0] end_ts_reg;
 
   // The fields load every cycle; only valid_reg says whether they are a
   // transfer. They are reset too, so the S1 logic never sees unknown values.
@@ -59,6 +57,7 @@ module dfs_tap #(
     if (!rst_n) begin
       valid_reg      <= 1'b0;
       outcome_reg    <= 1'b0;
+      reason_reg     <= {REASON_W{1'b0}};
       dir_reg        <= 1'b0;
       bank_reg       <= {BA_W{1'b0}};
       row_reg        <= {ROW_W{1'b0}};
@@ -71,6 +70,7 @@ module dfs_tap #(
     end else begin
       valid_reg      <= s_txn_valid && s_txn_ready;
       outcome_reg    <= s_txn_outcome;
+      reason_reg     <= s_txn_reason;
       dir_reg        <= s_txn_dir;
       bank_reg       <= s_txn_bank;
       row_reg        <= s_txn_row;
@@ -96,6 +96,8 @@ module dfs_tap #(
 
   assign tap_valid = valid_reg;
   assign tap_outcome = outcome_reg;
+  // An abandon the monitor did not frame says nothing of whether the data came.
+  assign tap_unframed = (outcome_reg == OUTCOME_ABANDONED) && (reason_reg == REASON_UNFRAMED);
   assign tap_dir = dir_reg;
   assign tap_burst_len = burst_len_reg;
   assign tap_issue_ts = issue_ts_reg;
