@@ -1,7 +1,7 @@
 // dcm_report_checker: bound assertions on the report register. Valid/ready
-// stability, selection (the slot finishing now, by its last beat or a missed
-// beat, first, else the oldest finished one), one-hot release, outcome and
-// reason coherent, payload taken from the chosen slot, no X once reset.
+// stability, selection (the oldest slot kept by a stall, else the one finishing
+// in this cycle's step 2, else the oldest finished one), one-hot release,
+// outcome and reason coherent, payload from the chosen slot, no X once reset.
 module dcm_report_checker #(
     parameter int PEND_DEPTH = 8,
     parameter int BA_W       = 4,
@@ -57,11 +57,15 @@ module dcm_report_checker #(
   wire                   checking = rst_n && seen_reset;
   wire                   can_load = !m_txn_valid || m_txn_ready;
 
-  // Slot decodes, the oldest finished slot, and the fields of the slot named
-  // by slot_release, rebuilt here from the flat ports.
+  // Slot decodes, the oldest kept and the oldest finished slot, and the fields
+  // of the slot named by slot_release, rebuilt here from the flat ports. A kept
+  // slot finished in step 2 while the register could not load: DONE, or
+  // ABANDONED with reason DATA_INCOMPLETE.
   logic [PEND_DEPTH-1:0] live_mask;
   logic [PEND_DEPTH-1:0] finished_mask;
+  logic [PEND_DEPTH-1:0] kept_mask;
   logic [PEND_DEPTH-1:0] oldest_finished;
+  logic [PEND_DEPTH-1:0] oldest_kept;
   logic                  rel_abandoned;
   logic [  REASON_W-1:0] rel_reason;
   logic                  rel_dir;
@@ -76,7 +80,9 @@ module dcm_report_checker #(
   always_comb begin
     live_mask = '0;
     finished_mask = '0;
+    kept_mask = '0;
     oldest_finished = '0;
+    oldest_kept = '0;
     rel_abandoned = 1'b0;
     rel_reason = '0;
     rel_dir = 1'b0;
@@ -93,16 +99,22 @@ module dcm_report_checker #(
       life = slot_life_flat[slot_idx*LIFE_W+:LIFE_W];
       live_mask[slot_idx] = (life == LIFE_LIVE);
       finished_mask[slot_idx] = (life == LIFE_DONE) || (life == LIFE_ABANDONED);
+      kept_mask[slot_idx] = (life == LIFE_DONE) || ((life == LIFE_ABANDONED) &&
+          (slot_reason_flat[slot_idx*REASON_W+:REASON_W] == REASON_DATA_INCOMPLETE));
     end
     for (int slot_idx = 0; slot_idx < PEND_DEPTH; slot_idx++) begin
       logic older_finished;
+      logic older_kept;
       older_finished = 1'b0;
+      older_kept = 1'b0;
       for (int other_idx = 0; other_idx < PEND_DEPTH; other_idx++) begin
-        if (other_idx != slot_idx && finished_mask[other_idx] &&
-            slot_older_flat[slot_idx*PEND_DEPTH+other_idx])
-          older_finished = 1'b1;
+        if (other_idx != slot_idx && slot_older_flat[slot_idx*PEND_DEPTH+other_idx]) begin
+          if (finished_mask[other_idx]) older_finished = 1'b1;
+          if (kept_mask[other_idx]) older_kept = 1'b1;
+        end
       end
       oldest_finished[slot_idx] = finished_mask[slot_idx] && !older_finished;
+      oldest_kept[slot_idx] = kept_mask[slot_idx] && !older_kept;
       if (slot_release[slot_idx]) begin
         rel_abandoned = (slot_life_flat[slot_idx*LIFE_W+:LIFE_W] == LIFE_ABANDONED);
         rel_reason = slot_reason_flat[slot_idx*REASON_W+:REASON_W];
@@ -120,12 +132,16 @@ module dcm_report_checker #(
   end
 
   // The slot finishing in this cycle's step 2 (its last beat, else its missed
-  // beat) bypasses its life register: reported as it finishes, stamped now.
+  // beat) bypasses its life register only when no slot is kept: reported as it
+  // finishes, stamped now. With a kept slot it stays in the queue, so the
+  // step-2 finishes go out in the order they finished.
   wire [PEND_DEPTH-1:0] finishing_now = slot_complete | slot_incomplete;
-  wire bypass = finishing_now != '0;
-  wire bypass_complete = slot_complete != '0;
-  wire bypass_missed = !bypass_complete && (slot_incomplete != '0);
-  wire [PEND_DEPTH-1:0] bypass_slot = bypass_complete ? slot_complete : slot_incomplete;
+  wire any_kept = kept_mask != '0;
+  wire bypass = (finishing_now != '0) && !any_kept;
+  wire bypass_complete = bypass && (slot_complete != '0);
+  wire bypass_missed = bypass && !bypass_complete;
+  wire [PEND_DEPTH-1:0] bypass_slot = (slot_complete != '0) ? slot_complete : slot_incomplete;
+  wire [PEND_DEPTH-1:0] oldest_pool = any_kept ? oldest_kept : oldest_finished;
   wire [TS_W-1:0] expect_end_ts = bypass ? ts_now : rel_end_ts;
   wire expect_abandoned = bypass ? bypass_missed : rel_abandoned;
   wire [REASON_W-1:0] expect_reason = bypass_missed ? REASON_DATA_INCOMPLETE :
@@ -168,17 +184,18 @@ module dcm_report_checker #(
   else $error("slot_release %b, rpt_load %0b, can_load %0b", slot_release, rpt_load, can_load);
 
   // A LIVE transaction is never published, unless it finishes now (its last
-  // beat or its missed beat).
+  // beat or its missed beat) with no slot kept.
   a_never_from_live :
   assert property (@(posedge clk) disable iff (!checking)
-      (slot_release & live_mask & ~finishing_now) == '0 &&
+      (slot_release & live_mask & ~(bypass ? finishing_now : '0)) == '0 &&
       (slot_release & ~live_mask & ~finished_mask) == '0)
   else
     $error(
-        "report taken from slot %b, live %b, finished %b, completing %b, missing its beat %b",
+        "report taken from slot %b, live %b, finished %b, kept %b, completing %b, missing its beat %b",
         slot_release,
         live_mask,
         finished_mask,
+        kept_mask,
         slot_complete,
         slot_incomplete
     );
@@ -201,16 +218,25 @@ module dcm_report_checker #(
       can_load && bypass |-> slot_release == bypass_slot)
   else
     $error(
-        "slot finishing now not taken first: completing %b, missing its beat %b, took %b",
+        "slot finishing now not taken with nothing kept: completing %b, missing its beat %b, took %b",
         slot_complete,
         slot_incomplete,
         slot_release
     );
 
+  // Without a bypass: the oldest kept slot if any is kept (even while a slot
+  // finishes now), else the oldest finished slot, else none.
   a_oldest_first :
   assert property (@(posedge clk) disable iff (!checking)
-      can_load && !bypass |-> slot_release == oldest_finished)
-  else $error("took %b, oldest finished slot is %b", slot_release, oldest_finished);
+      can_load && !bypass |-> slot_release == oldest_pool)
+  else
+    $error(
+        "took %b, oldest kept slot is %b, oldest finished slot is %b, finishing now %b",
+        slot_release,
+        oldest_kept,
+        oldest_finished,
+        finishing_now
+    );
 
   a_abandoned_flag :
   assert property (@(posedge clk) disable iff (!checking)
