@@ -151,6 +151,9 @@ module tb_dcm_report #(
   longint q_issue_ts[PEND_DEPTH];
   longint q_end_ts[PEND_DEPTH];
   longint q_seq[PEND_DEPTH];
+  // Finished in step 2 (last beat or missed beat) and not loaded then: kept by
+  // a stall or behind a kept slot, for the coverage counts only.
+  bit q_step2[PEND_DEPTH];
   longint seq_next;
   longint ts_model;
   bit model_valid;
@@ -239,6 +242,25 @@ module tb_dcm_report #(
     return best;
   endfunction
 
+  // Kept: finished in step 2 of an earlier cycle without being loaded, so DONE,
+  // or ABANDONED with reason DATA_INCOMPLETE, at the start of the cycle.
+  function automatic bit is_kept(input int life, input int reason);
+    return life == L_DONE || (life == L_ABANDONED && reason == RSN_DATA_INCOMPLETE);
+  endfunction
+
+  function automatic int oldest_kept();
+    int best = -1;
+    for (int s = 0; s < PEND_DEPTH; s++)
+    if (is_kept(q_life[s], q_reason[s])) if (best < 0 || q_seq[s] < q_seq[best]) best = s;
+    return best;
+  endfunction
+
+  function automatic int count_kept();
+    int n = 0;
+    for (int s = 0; s < PEND_DEPTH; s++) if (is_kept(q_life[s], q_reason[s])) n++;
+    return n;
+  endfunction
+
   function automatic longint rand64();
     return {32'($urandom()), 32'($urandom())};
   endfunction
@@ -313,15 +335,18 @@ module tb_dcm_report #(
     m_txn_ready = st.ready;
     drive_slots(complete_v, incomplete_v);
 
-    // Selection, from the "Report" section: the slot finishing in this cycle
-    // first (completing, else abandoned by its missed beat), else the oldest
-    // finished slot, only when the register can load.
+    // Selection, from the "Report" section, only when the register can load:
+    // the oldest kept slot first; else the slot finishing in this cycle
+    // (completing, else abandoned by its missed beat), stamped now; else the
+    // oldest finished slot. A slot finishing now and not selected stays in the
+    // queue below, DONE or ABANDONED DATA_INCOMPLETE, as the queue keeps it.
     can_load = !r_valid || st.ready;
     sel = -1;
     sel_bypass = 1'b0;
     sel_missed = 1'b0;
     if (can_load) begin
-      if (st.complete_slot >= 0) begin
+      if (oldest_kept() >= 0) sel = oldest_kept();
+      else if (st.complete_slot >= 0) begin
         sel = st.complete_slot;
         sel_bypass = 1'b1;
       end else if (st.incomplete_slot >= 0) begin
@@ -378,14 +403,17 @@ module tb_dcm_report #(
         else if (complete_v[s]) begin
           q_life[s]   = L_DONE;
           q_end_ts[s] = ts_model;
+          q_step2[s]  = 1'b1;
         end else if (incomplete_v[s]) begin
           q_life[s]   = L_ABANDONED;
           q_reason[s] = RSN_DATA_INCOMPLETE;
           q_end_ts[s] = ts_model;
+          q_step2[s]  = 1'b1;
         end else if (st.abandon_mask[s] && q_life[s] == L_LIVE) begin
           q_life[s]   = L_ABANDONED;
           q_reason[s] = st.abandon_reason;
           q_end_ts[s] = ts_model;
+          q_step2[s]  = 1'b0;
         end
       end
       if (st.alloc && target >= 0) begin
@@ -401,6 +429,7 @@ module tb_dcm_report #(
         q_issue_ts[target] = ts_model;
         q_end_ts[target] = ts_model;
         q_seq[target] = seq_next++;
+        q_step2[target] = 1'b0;
       end
       ts_model = (ts_model + 1) & ((64'd1 << TS_W) - 1);
     end
@@ -488,8 +517,11 @@ module tb_dcm_report #(
   endtask
 
   // ------------------------------------------------------------ directed tests
-  task automatic test_bypass_first();
-    $display("[tb_dcm_report] bypass of the completing slot before older finished slots");
+  task automatic test_kept_before_bypass();
+    logic [TS_W-1:0] kept_ts;
+    logic [TS_W-1:0] now_ts;
+    $display(
+        "[tb_dcm_report] kept completion, then the one completing after the stall, then older abandons");
     // Slot 0 finishes at once and loads into the empty register at once;
     // with ready low it then holds.
     step(alloc_stim(1'b0, 1'b0, RSN_CLOSED_BANK, 10));
@@ -505,22 +537,30 @@ module tb_dcm_report #(
     // Slot 0 completes during the stall: no release, it is kept as DONE, and
     // the outputs hold.
     step(complete_stim(1'b0, 0));
+    kept_ts = TS_W'(seen_ts);
     expect_eq("directed no release while stalled", 64'(seen_release), 64'd0);
     expect_eq("directed no load while stalled", 64'(seen_load), 64'd0);
     expect_report(10, 1, RSN_CLOSED_BANK);
-    // Slot 2's last beat with ready high: it goes first, ahead of the older
-    // finished slots 1 and 0, with the end stamp of this cycle.
+    // Slot 2's last beat with ready high: the kept slot 0 goes first, with the
+    // stamp of its own last beat; slot 2 is not released and is kept as DONE.
     step(complete_stim(1'b1, 2));
-    expect_eq("directed bypass release", 64'(seen_release), 64'b100);
-    expect_eq("directed bypass not abandoned", 64'(seen_abandoned), 64'd0);
-    expect_report(13, 0, RSN_NONE);
-    expect_eq("directed bypass end ts", 64'(m_txn_end_ts), 64'(seen_ts));
+    now_ts = TS_W'(seen_ts);
+    expect_eq("directed kept release", 64'(seen_release), 64'b001);
+    expect_eq("directed kept not abandoned", 64'(seen_abandoned), 64'd0);
+    expect_report(12, 0, RSN_NONE);
+    expect_eq("directed kept end ts", 64'(m_txn_end_ts), 64'(kept_ts));
+    // Slot 2 next, with the stamp of its last beat, one cycle late; the older
+    // UNFRAMED abandon still waits.
     step(idle_stim());
+    expect_eq("directed second kept release", 64'(seen_release), 64'b100);
+    expect_eq("directed second kept not abandoned", 64'(seen_abandoned), 64'd0);
+    expect_report(13, 0, RSN_NONE);
+    expect_eq("directed second kept end ts", 64'(m_txn_end_ts), 64'(now_ts));
+    step(idle_stim());
+    expect_eq("directed UNFRAMED release", 64'(seen_release), 64'b010);
     expect_report(11, 1, RSN_UNFRAMED);
     expect_eq("directed UNFRAMED burst flag", 64'(m_txn_burst_flag), 64'(R_UNKNOWN));
     expect_eq("directed UNFRAMED burst code", 64'(m_txn_burst_len), 64'd0);
-    step(idle_stim());
-    expect_report(12, 0, RSN_NONE);
     step(idle_stim());
     expect_eq("directed valid low when empty", 64'(m_txn_valid), 64'd0);
     drain();
@@ -582,14 +622,16 @@ module tb_dcm_report #(
     expect_eq("directed nothing after reset", 64'(m_txn_valid), 64'd0);
   endtask
 
-  // A missed beat is loaded in its own cycle, as a last beat is, when nothing
-  // completes then; else it waits in its slot as ABANDONED like any other.
+  // A missed beat takes the route of a last beat: loaded in its own cycle
+  // when nothing is kept, else kept as ABANDONED DATA_INCOMPLETE and loaded in
+  // the order it finished.
   task automatic test_missed_beat();
     stim_t st;
     logic [TS_W-1:0] alloc_ts;
     logic [TS_W-1:0] missed_ts;
     logic [TS_W-1:0] complete_ts;
-    $display("[tb_dcm_report] missed beat: loaded in its own cycle, first, kept while stalled");
+    $display(
+        "[tb_dcm_report] missed beat: loaded in its own cycle, behind a kept slot, kept while stalled");
     // Alone: slot 0 misses its beat with nothing else finished and the
     // register empty: it loads in that cycle, stamped now, and is released.
     step(alloc_stim(1'b1, 1'b1, RSN_NONE, 40));
@@ -613,34 +655,40 @@ module tb_dcm_report #(
     expect_eq("directed missed alone, no second release", 64'(seen_release), 64'd0);
     drain();
 
-    // Ahead of older finished slots. Slot 0 (col 50) loads into the empty
-    // register and the stall holds it; col 51 is finished in slot 1, col 52
-    // takes slot 0 again and completes during the stall, col 53 in slot 2.
-    // Ages: slot 1, slot 0, slot 2.
+    // Behind a kept completion, ahead of older finished slots. Slot 0 (col
+    // 50) loads into the empty register and the stall holds it; col 51 is
+    // finished in slot 1, col 52 takes slot 0 again and completes during the
+    // stall, col 53 in slot 2. Ages: slot 1, slot 0, slot 2.
     step(alloc_stim(1'b0, 1'b0, RSN_CLOSED_BANK, 50));
     step(alloc_stim(1'b0, 1'b0, RSN_DATA_CONFLICT, 51));
     expect_eq("directed first load", 64'(seen_release), 64'b001);
     step(alloc_stim(1'b0, 1'b1, RSN_NONE, 52));
     step(alloc_stim(1'b0, 1'b1, RSN_NONE, 53));
     step(complete_stim(1'b0, 0));
+    complete_ts = TS_W'(seen_ts);
     expect_eq("directed completion held", 64'(seen_release), 64'd0);
     expect_report(50, 1, RSN_CLOSED_BANK);
-    // Ready high: slot 2 misses its beat and goes first, at the edge that
-    // transfers col 50, ahead of the finished slots 1 and 0.
+    // Ready high: slot 2 misses its beat at the edge that transfers col 50;
+    // the kept completion goes first and slot 2 is kept as ABANDONED.
     step(incomplete_stim(1'b1, 2));
-    expect_eq("directed missed first release", 64'(seen_release), 64'b100);
-    expect_eq("directed missed first load", 64'(seen_load), 64'd1);
-    expect_eq("directed missed first abandoned", 64'(seen_abandoned), 64'd1);
+    missed_ts = TS_W'(seen_ts);
+    expect_eq("directed kept before missed release", 64'(seen_release), 64'b001);
+    expect_eq("directed kept before missed load", 64'(seen_load), 64'd1);
+    expect_eq("directed kept before missed not abandoned", 64'(seen_abandoned), 64'd0);
+    expect_report(52, 0, RSN_NONE);
+    expect_eq("directed kept before missed end ts", 64'(m_txn_end_ts), 64'(complete_ts));
+    // Then the missed beat, kept, with the stamp of its cycle, ahead of the
+    // older finished slot 1.
+    step(idle_stim());
+    expect_eq("directed missed after kept release", 64'(seen_release), 64'b100);
+    expect_eq("directed missed after kept abandoned", 64'(seen_abandoned), 64'd1);
     expect_report(53, 1, RSN_DATA_INCOMPLETE);
-    expect_eq("directed missed first end ts", 64'(m_txn_end_ts), 64'(TS_W'(seen_ts)));
+    expect_eq("directed missed after kept end ts", 64'(m_txn_end_ts), 64'(missed_ts));
     step(idle_stim());
     expect_eq("directed then oldest slot 1", 64'(seen_release), 64'b010);
     expect_report(51, 1, RSN_DATA_CONFLICT);
     step(idle_stim());
-    expect_eq("directed then slot 0", 64'(seen_release), 64'b001);
-    expect_report(52, 0, RSN_NONE);
-    step(idle_stim());
-    expect_eq("directed nothing left after missed first", 64'(m_txn_valid), 64'd0);
+    expect_eq("directed nothing left after missed behind kept", 64'(m_txn_valid), 64'd0);
     drain();
 
     // During a stall: slot 1 (col 61, older) misses its beat and slot 0
@@ -686,6 +734,224 @@ module tb_dcm_report #(
     drain();
   endtask
 
+  // A completion kept during a stall goes before the one completing in the
+  // first cycle the register can load; that one is kept in turn and follows.
+  task automatic test_kept_first();
+    logic [TS_W-1:0] kept_issue_ts;
+    logic [TS_W-1:0] kept_ts;
+    logic [TS_W-1:0] now_ts;
+    $display(
+        "[tb_dcm_report] kept completion before the one completing in the first loadable cycle");
+    // Col 80 finishes at once in slot 0 and takes the empty register; the
+    // stall holds it. Col 81 in slot 1, col 82 in slot 0 again.
+    step(alloc_stim(1'b0, 1'b0, RSN_CLOSED_BANK, 80));
+    step(alloc_stim(1'b0, 1'b1, RSN_NONE, 81));
+    kept_issue_ts = TS_W'(seen_ts);
+    expect_eq("directed kept-first col 80 loads", 64'(seen_release), 64'b001);
+    step(alloc_stim(1'b0, 1'b1, RSN_NONE, 82));
+    step(complete_stim(1'b0, 1));
+    kept_ts = TS_W'(seen_ts);
+    expect_eq("directed kept-first stalled, no release", 64'(seen_release), 64'd0);
+    expect_eq("directed kept-first stalled, no load", 64'(seen_load), 64'd0);
+    expect_report(80, 1, RSN_CLOSED_BANK);
+    // First cycle the register can load: col 82 completes now, col 81 is kept.
+    step(complete_stim(1'b1, 0));
+    now_ts = TS_W'(seen_ts);
+    expect_eq("directed kept-first release of the kept slot", 64'(seen_release), 64'b010);
+    expect_eq("directed kept-first load", 64'(seen_load), 64'd1);
+    expect_eq("directed kept-first not abandoned", 64'(seen_abandoned), 64'd0);
+    expect_report(81, 0, RSN_NONE);
+    expect_eq("directed kept-first end ts", 64'(m_txn_end_ts), 64'(kept_ts));
+    expect_eq("directed kept-first issue ts", 64'(m_txn_issue_ts), 64'(kept_issue_ts));
+    expect_eq("directed kept-first dir", 64'(m_txn_dir), 64'(81 % 2));
+    expect_eq("directed kept-first bank", 64'(m_txn_bank), 64'(81 % BANKS));
+    // Col 81 is one of the UNKNOWN rows of alloc_stim (col % 3 == 0).
+    expect_eq("directed kept-first row flag", 64'(m_txn_row_flag), 64'(R_UNKNOWN));
+    expect_eq("directed kept-first row", 64'(m_txn_row), 64'd0);
+    // Col 82, now DONE in slot 0, is loaded next with the stamp of its last
+    // beat, one cycle late.
+    step(idle_stim());
+    expect_eq("directed kept-first then the new one", 64'(seen_release), 64'b001);
+    expect_eq("directed kept-first new one load", 64'(seen_load), 64'd1);
+    expect_eq("directed kept-first new one not abandoned", 64'(seen_abandoned), 64'd0);
+    expect_report(82, 0, RSN_NONE);
+    expect_eq("directed kept-first new one end ts", 64'(m_txn_end_ts), 64'(now_ts));
+    step(idle_stim());
+    expect_eq("directed kept-first nothing left", 64'(m_txn_valid), 64'd0);
+    expect_eq("directed kept-first no release left", 64'(seen_release), 64'd0);
+    drain();
+  endtask
+
+  // Kept slots of both kinds: a missed beat kept during a stall goes before a
+  // new completion, and a new missed beat waits behind a kept completion.
+  task automatic test_kept_missed();
+    logic [TS_W-1:0] first_ts;
+    logic [TS_W-1:0] now_ts;
+    $display(
+        "[tb_dcm_report] kept missed beat before a new completion; new missed beat behind a kept DONE");
+    // Col 84 holds the register; col 85 (slot 1) misses its beat during the
+    // stall; col 86 (slot 0) completes in the first loadable cycle.
+    step(alloc_stim(1'b0, 1'b0, RSN_CLOSED_BANK, 84));
+    step(alloc_stim(1'b0, 1'b1, RSN_NONE, 85));
+    step(alloc_stim(1'b0, 1'b1, RSN_NONE, 86));
+    step(incomplete_stim(1'b0, 1));
+    first_ts = TS_W'(seen_ts);
+    expect_eq("directed kept missed, stalled, no release", 64'(seen_release), 64'd0);
+    expect_report(84, 1, RSN_CLOSED_BANK);
+    step(complete_stim(1'b1, 0));
+    now_ts = TS_W'(seen_ts);
+    expect_eq("directed kept missed released first", 64'(seen_release), 64'b010);
+    expect_eq("directed kept missed abandoned", 64'(seen_abandoned), 64'd1);
+    expect_report(85, 1, RSN_DATA_INCOMPLETE);
+    expect_eq("directed kept missed end ts", 64'(m_txn_end_ts), 64'(first_ts));
+    step(idle_stim());
+    expect_eq("directed completion after kept missed", 64'(seen_release), 64'b001);
+    expect_eq("directed completion after kept missed, not abandoned", 64'(seen_abandoned), 64'd0);
+    expect_report(86, 0, RSN_NONE);
+    expect_eq("directed completion after kept missed end ts", 64'(m_txn_end_ts), 64'(now_ts));
+    step(idle_stim());
+    expect_eq("directed kept missed, nothing left", 64'(m_txn_valid), 64'd0);
+    drain();
+
+    // Col 87 holds the register; col 88 (slot 1) completes during the stall;
+    // col 89 (slot 0) misses its beat in the first loadable cycle.
+    step(alloc_stim(1'b0, 1'b0, RSN_CLOSED_BANK, 87));
+    step(alloc_stim(1'b0, 1'b1, RSN_NONE, 88));
+    step(alloc_stim(1'b0, 1'b1, RSN_NONE, 89));
+    step(complete_stim(1'b0, 1));
+    first_ts = TS_W'(seen_ts);
+    expect_eq("directed kept DONE, stalled, no release", 64'(seen_release), 64'd0);
+    expect_report(87, 1, RSN_CLOSED_BANK);
+    step(incomplete_stim(1'b1, 0));
+    now_ts = TS_W'(seen_ts);
+    expect_eq("directed kept DONE before new missed beat", 64'(seen_release), 64'b010);
+    expect_eq("directed kept DONE before new missed beat, load", 64'(seen_load), 64'd1);
+    expect_eq("directed kept DONE before new missed beat, not abandoned", 64'(seen_abandoned),
+              64'd0);
+    expect_report(88, 0, RSN_NONE);
+    expect_eq("directed kept DONE end ts", 64'(m_txn_end_ts), 64'(first_ts));
+    step(idle_stim());
+    expect_eq("directed new missed beat next", 64'(seen_release), 64'b001);
+    expect_eq("directed new missed beat next, abandoned", 64'(seen_abandoned), 64'd1);
+    expect_report(89, 1, RSN_DATA_INCOMPLETE);
+    expect_eq("directed new missed beat end ts", 64'(m_txn_end_ts), 64'(now_ts));
+    step(idle_stim());
+    expect_eq("directed new missed beat, nothing left", 64'(m_txn_valid), 64'd0);
+    drain();
+  endtask
+
+  // Two kept slots go by the age matrix, not by slot index or finish order;
+  // a command abandon older than both waits until nothing is kept and
+  // nothing finishes.
+  task automatic test_kept_age();
+    logic [TS_W-1:0] precharge_ts;
+    logic [TS_W-1:0] ts_92;
+    logic [TS_W-1:0] ts_93;
+    logic [TS_W-1:0] ts_94;
+    $display("[tb_dcm_report] two kept slots by age; an older PRECHARGE abandon waits");
+    // Col 90 in slot 0 (to be precharged), col 91 finished at once in slot 1
+    // takes the empty register and holds, col 92 in slot 2, col 93 in slot 1
+    // again. Ages: slot 0 (col 90), slot 2 (col 92), slot 1 (col 93).
+    step(alloc_stim(1'b0, 1'b1, RSN_NONE, 90));
+    step(alloc_stim(1'b0, 1'b0, RSN_CLOSED_BANK, 91));
+    step(alloc_stim(1'b0, 1'b1, RSN_NONE, 92));
+    expect_eq("directed kept-age col 91 loads", 64'(seen_release), 64'b010);
+    step(alloc_stim(1'b0, 1'b1, RSN_NONE, 93));
+    step(abandon_stim(1'b0, 0, RSN_PRECHARGE));
+    precharge_ts = TS_W'(seen_ts);
+    // Col 93 (other direction, shorter latency) finishes before col 92; both
+    // are kept. Col 94 goes to slot 3.
+    step(complete_stim(1'b0, 1));
+    ts_93 = TS_W'(seen_ts);
+    step(complete_stim(1'b0, 2));
+    ts_92 = TS_W'(seen_ts);
+    step(alloc_stim(1'b0, 1'b1, RSN_NONE, 94));
+    expect_eq("directed kept-age stalled, no release", 64'(seen_release), 64'd0);
+    expect_report(91, 1, RSN_CLOSED_BANK);
+    // The oldest kept slot, col 92 in slot 2, goes first: neither the lowest
+    // index nor the first to finish, and not the older PRECHARGE.
+    step(idle_stim());
+    expect_eq("directed kept-age oldest kept first", 64'(seen_release), 64'b0100);
+    expect_eq("directed kept-age oldest kept, not abandoned", 64'(seen_abandoned), 64'd0);
+    expect_report(92, 0, RSN_NONE);
+    expect_eq("directed kept-age col 92 end ts", 64'(m_txn_end_ts), 64'(ts_92));
+    // Col 94 completes now: col 93 (kept) goes, col 94 is kept.
+    step(complete_stim(1'b1, 3));
+    ts_94 = TS_W'(seen_ts);
+    expect_eq("directed kept-age second kept", 64'(seen_release), 64'b0010);
+    expect_report(93, 0, RSN_NONE);
+    expect_eq("directed kept-age col 93 end ts", 64'(m_txn_end_ts), 64'(ts_93));
+    // Col 94 next; col 95 takes slot 1.
+    step(alloc_stim(1'b1, 1'b1, RSN_NONE, 95));
+    expect_eq("directed kept-age third kept", 64'(seen_release), 64'b1000);
+    expect_report(94, 0, RSN_NONE);
+    expect_eq("directed kept-age col 94 end ts", 64'(m_txn_end_ts), 64'(ts_94));
+    // Nothing kept: col 95 completing now bypasses the older PRECHARGE.
+    step(complete_stim(1'b1, 1));
+    expect_eq("directed kept-age bypass after the kept ones", 64'(seen_release), 64'b0010);
+    expect_report(95, 0, RSN_NONE);
+    expect_eq("directed kept-age col 95 end ts", 64'(m_txn_end_ts), 64'(TS_W'(seen_ts)));
+    // Nothing kept, nothing finishing: the PRECHARGE abandon at last.
+    step(idle_stim());
+    expect_eq("directed kept-age PRECHARGE last", 64'(seen_release), 64'b0001);
+    expect_eq("directed kept-age PRECHARGE abandoned", 64'(seen_abandoned), 64'd1);
+    expect_report(90, 1, RSN_PRECHARGE);
+    expect_eq("directed kept-age PRECHARGE end ts", 64'(m_txn_end_ts), 64'(precharge_ts));
+    step(idle_stim());
+    expect_eq("directed kept-age nothing left", 64'(m_txn_valid), 64'd0);
+    drain();
+  endtask
+
+  // With ready high throughout nothing is kept: each transaction finishing in
+  // step 2 is loaded in its own cycle, ahead of an older command abandon.
+  task automatic test_bypass_ready_high();
+    stim_t st;
+    logic [TS_W-1:0] precharge_ts;
+    logic [TS_W-1:0] finish_ts;
+    $display(
+        "[tb_dcm_report] ready high throughout: finishing now before an older command abandon");
+    step(alloc_stim(1'b1, 1'b1, RSN_NONE, 100));
+    step(alloc_stim(1'b1, 1'b1, RSN_NONE, 101));
+    // Slot 0 is precharged as col 102 takes slot 2.
+    st = alloc_stim(1'b1, 1'b1, RSN_NONE, 102);
+    st.abandon_mask = PEND_DEPTH'(1);
+    st.abandon_reason = RSN_PRECHARGE_ALL;
+    step(st);
+    precharge_ts = TS_W'(seen_ts);
+    expect_eq("directed ready-high nothing finished yet", 64'(m_txn_valid), 64'd0);
+    // Col 101 completes with the PRECHARGE_ALL abandon waiting; col 103 takes
+    // slot 3.
+    st = alloc_stim(1'b1, 1'b1, RSN_NONE, 103);
+    st.complete_slot = 1;
+    step(st);
+    finish_ts = TS_W'(seen_ts);
+    expect_eq("directed ready-high completion release", 64'(seen_release), 64'b0010);
+    expect_eq("directed ready-high completion not abandoned", 64'(seen_abandoned), 64'd0);
+    expect_report(101, 0, RSN_NONE);
+    expect_eq("directed ready-high completion end ts", 64'(m_txn_end_ts), 64'(finish_ts));
+    // Col 102 misses its beat: loaded in its own cycle, still ahead.
+    step(incomplete_stim(1'b1, 2));
+    finish_ts = TS_W'(seen_ts);
+    expect_eq("directed ready-high missed release", 64'(seen_release), 64'b0100);
+    expect_eq("directed ready-high missed abandoned", 64'(seen_abandoned), 64'd1);
+    expect_report(102, 1, RSN_DATA_INCOMPLETE);
+    expect_eq("directed ready-high missed end ts", 64'(m_txn_end_ts), 64'(finish_ts));
+    step(complete_stim(1'b1, 3));
+    finish_ts = TS_W'(seen_ts);
+    expect_eq("directed ready-high second completion release", 64'(seen_release), 64'b1000);
+    expect_report(103, 0, RSN_NONE);
+    expect_eq("directed ready-high second completion end ts", 64'(m_txn_end_ts), 64'(finish_ts));
+    // A cycle with nothing finishing: the abandon goes.
+    step(idle_stim());
+    expect_eq("directed ready-high abandon last", 64'(seen_release), 64'b0001);
+    expect_eq("directed ready-high abandon flagged", 64'(seen_abandoned), 64'd1);
+    expect_report(100, 1, RSN_PRECHARGE_ALL);
+    expect_eq("directed ready-high abandon end ts", 64'(m_txn_end_ts), 64'(precharge_ts));
+    step(idle_stim());
+    expect_eq("directed ready-high nothing left", 64'(m_txn_valid), 64'd0);
+    drain();
+  endtask
+
   // ------------------------------------------------------------- random phase
   int rst_left;
   bit stalled;
@@ -695,6 +961,16 @@ module tb_dcm_report #(
   int cov_missed_alone;
   int cov_missed_over_finished;
   int cov_missed_held;
+  int cov_kept_over_now;
+  int cov_kept_over_complete;
+  int cov_kept_over_missed;
+  int cov_kept_missed_first;
+  int cov_kept_over_older_abandon;
+  int cov_kept_several;
+  int cov_latency;
+  // Ready high in every cycle since the last kept slot was loaded (or since a
+  // monitor reset): the condition of the specification's latency figure.
+  bit ready_clean;
 
   function automatic stim_t random_stim();
     stim_t st = idle_stim();
@@ -772,6 +1048,14 @@ module tb_dcm_report #(
     cov_missed_alone = 0;
     cov_missed_over_finished = 0;
     cov_missed_held = 0;
+    cov_kept_over_now = 0;
+    cov_kept_over_complete = 0;
+    cov_kept_over_missed = 0;
+    cov_kept_missed_first = 0;
+    cov_kept_over_older_abandon = 0;
+    cov_kept_several = 0;
+    cov_latency = 0;
+    ready_clean = 1'b0;
     for (int s = 0; s < PEND_DEPTH; s++) begin
       q_life[s] = L_FREE;
       q_reason[s] = 0;
@@ -785,6 +1069,7 @@ module tb_dcm_report #(
       q_issue_ts[s] = 0;
       q_end_ts[s] = 0;
       q_seq[s] = 0;
+      q_step2[s] = 1'b0;
     end
     // The directed cases use four slots; a smaller queue cannot run them.
     if (PEND_DEPTH < 4) begin
@@ -811,33 +1096,93 @@ module tb_dcm_report #(
     @(posedge clk);
     #1;
     monitor_reset(2);
-    test_bypass_first();
+    test_kept_before_bypass();
     test_age_order();
     test_backpressure();
     test_missed_beat();
+    test_kept_first();
+    test_kept_missed();
+    test_kept_age();
+    test_bypass_ready_high();
 
     $display("[tb_dcm_report] random phase, seed %0d, %0d cycles", seed, RANDOM_CYCLES);
     monitor_reset(2);
+    ready_clean = 1'b1;
     for (int i = 0; i < RANDOM_CYCLES; i++) begin
+      bit loadable;
+      bit kept_loaded;
+      bit lat_check;
+      int now_slot;
+      int lat_outcome;
+      int lat_col;
+      logic [TS_W-1:0] lat_issue_ts;
+      logic [TS_W-1:0] lat_end_ts;
       st = random_stim();
-      if (!st.rst && st.complete_slot >= 0 && (!r_valid || st.ready) && oldest_finished() >= 0)
+      // Classified on the queue state at the start of the cycle.
+      loadable = !st.rst && (!r_valid || st.ready);
+      now_slot = (st.complete_slot >= 0) ? st.complete_slot : st.incomplete_slot;
+      kept_loaded = loadable && oldest_kept() >= 0;
+      // Counted only for slots kept by step 2, not for the command abandons
+      // with reason DATA_INCOMPLETE that random_stim also draws.
+      if (kept_loaded && q_step2[oldest_kept()]) begin
+        if (now_slot >= 0) begin
+          cov_kept_over_now++;
+          if (st.complete_slot >= 0) cov_kept_over_complete++;
+          else cov_kept_over_missed++;
+          if (q_life[oldest_kept()] == L_ABANDONED) cov_kept_missed_first++;
+        end
+        if (oldest_finished() != oldest_kept()) cov_kept_over_older_abandon++;
+        if (count_kept() >= 2) cov_kept_several++;
+      end
+      if (loadable && oldest_kept() < 0 && st.complete_slot >= 0 && oldest_finished() >= 0)
         cov_bypass_over_finished++;
       if (!st.rst && r_valid && !st.ready) cov_hold++;
       if (!st.rst && st.incomplete_slot >= 0) begin
         if (r_valid && !st.ready) cov_missed_held++;
-        else if (oldest_finished() >= 0) cov_missed_over_finished++;
-        else cov_missed_alone++;
+        else if (oldest_kept() < 0 && oldest_finished() >= 0) cov_missed_over_finished++;
+        else if (oldest_kept() < 0) cov_missed_alone++;
       end
+      // Latency, from the specification's figure and the slot's own fields
+      // rather than the selection model: with ready high since the last kept
+      // slot was loaded, a transaction finishing now is released now and on
+      // m_txn_* in the next cycle, stamped with this cycle.
+      lat_check = !st.rst && st.ready && ready_clean && oldest_kept() < 0 && now_slot >= 0;
+      lat_outcome = (st.complete_slot >= 0) ? 0 : 1;
+      lat_col = (now_slot >= 0) ? q_col[now_slot] : 0;
+      lat_issue_ts = (now_slot >= 0) ? TS_W'(q_issue_ts[now_slot]) : '0;
+      lat_end_ts = TS_W'(ts_model);
       step(st);
       if (!st.rst && seen_load === 1'b1) cov_loads++;
+      if (lat_check) begin
+        cov_latency++;
+        expect_eq("latency: released in its own cycle", 64'(seen_release),
+                  64'(PEND_DEPTH'(1) << now_slot));
+        expect_eq("latency: m_txn_valid in the next cycle", 64'(m_txn_valid), 64'd1);
+        expect_eq("latency: m_txn_col", 64'(m_txn_col), 64'(lat_col));
+        expect_eq("latency: m_txn_outcome", 64'(m_txn_outcome), 64'(lat_outcome));
+        expect_eq("latency: m_txn_issue_ts", 64'(m_txn_issue_ts), 64'(lat_issue_ts));
+        expect_eq("latency: m_txn_end_ts", 64'(m_txn_end_ts), 64'(lat_end_ts));
+      end
+      if (st.rst || kept_loaded) ready_clean = 1'b1;
+      else if (!st.ready) ready_clean = 1'b0;
     end
     $display(
         "[tb_dcm_report] random coverage: loads=%0d holds=%0d bypass-over-finished=%0d missed-alone=%0d missed-over-finished=%0d missed-held=%0d",
         cov_loads, cov_hold, cov_bypass_over_finished, cov_missed_alone, cov_missed_over_finished,
         cov_missed_held);
+    $display(
+        "[tb_dcm_report] random coverage: kept-over-now=%0d (over a completion %0d, over a missed beat %0d, kept missed beat first %0d) kept-over-older-abandon=%0d several-kept=%0d latency-checked=%0d",
+        cov_kept_over_now, cov_kept_over_complete, cov_kept_over_missed, cov_kept_missed_first,
+        cov_kept_over_older_abandon, cov_kept_several, cov_latency);
     if (cov_loads == 0 || cov_hold == 0 || cov_bypass_over_finished == 0 ||
         cov_missed_alone == 0 || cov_missed_over_finished == 0 || cov_missed_held == 0) begin
       $display("TEST FAILED: tb_dcm_report random phase missed a case");
+      $fatal(1);
+    end
+    if (cov_kept_over_now == 0 || cov_kept_over_complete == 0 || cov_kept_over_missed == 0 ||
+        cov_kept_missed_first == 0 || cov_kept_over_older_abandon == 0 ||
+        cov_kept_several == 0 || cov_latency == 0) begin
+      $display("TEST FAILED: tb_dcm_report random phase missed a kept-slot case");
       $fatal(1);
     end
     if (errors == 0 && checks > 0) begin
