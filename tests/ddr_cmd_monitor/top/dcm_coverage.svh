@@ -25,6 +25,12 @@ class dcm_coverage;
   // loaded in the S1 cycle of its missed beat. At most one window is active,
   // so the pulse of that cycle is this report's own.
   bit                 incomplete_at_miss;
+  // A kept slot loaded ahead of a transaction finishing now: in an S1 cycle
+  // after a stall, the register took a slot kept during it while another
+  // transaction finished in step 2. The stimulus view counts those cycles
+  // from the driven pins; a cycle that raised the count samples the bin.
+  bit                 kept_ahead;
+  int unsigned        kept_ahead_seen;
   bit                 prev_valid;
   bit                 prev_ready;
 
@@ -75,6 +81,7 @@ class dcm_coverage;
     }
     change_pending: coverpoint cfg_pending {bins waiting = {1};}
     data_incomplete_loaded_at_miss: coverpoint incomplete_at_miss {bins loaded = {1};}
+    kept_slot_loaded_ahead_of_finish: coverpoint kept_ahead {bins loaded = {1};}
   endgroup
 
   covergroup cg_legality with function sample (int legality_row);
@@ -115,6 +122,7 @@ class dcm_coverage;
     cg_legality = new();
     prev_valid = 0;
     prev_ready = 0;
+    kept_ahead_seen = 0;
   endfunction
 
   // Samples in the middle of each cycle, where every pin is settled: a report
@@ -134,6 +142,8 @@ class dcm_coverage;
           vif.err_pulse[3] === 1'b1;
       prev_valid = vif.m_txn_valid === 1'b1;
       prev_ready = vif.m_txn_ready === 1'b1;
+      kept_ahead = stim.view.kept_ahead_events != kept_ahead_seen;
+      kept_ahead_seen = stim.view.kept_ahead_events;
       occ = int'(vif.occupancy);
       pulse = vif.err_pulse;
       mode_res = vif.mode_res;

@@ -174,6 +174,11 @@ class dcm_model_txn;
   longint                     win_last;  // last S1 cycle of its window
   longint                     end_cycle;  // S1 cycle it completed or was abandoned
   longint                     load_cycle;  // S1 cycle the report register took it
+  // It finished in step 2 while the register could not load or a kept slot
+  // took it, so it waited as a kept slot; and how many slots were kept at the
+  // start of the cycle it finished in.
+  bit                         kept;
+  int unsigned                kept_ahead;
   int unsigned                beats;  // strobe cycles taken so far
   rm_life_e                   life;
   rm_reason_e                 reason;
@@ -198,6 +203,8 @@ class dcm_model_txn;
     end_ts           = issue_ts_in;
     end_cycle        = -1;
     load_cycle       = -1;
+    kept             = 0;
+    kept_ahead       = 0;
     win_first        = -1;
     win_last         = -1;
     beats            = 0;
@@ -207,6 +214,14 @@ class dcm_model_txn;
 
   function bit is_finished();
     return life == RM_LIFE_DONE || life == RM_LIFE_ABANDONED;
+  endfunction
+
+  // Finished in step 2: DONE, or abandoned by a missed beat. Such a slot is
+  // still in the queue only if the register did not take it in the cycle it
+  // finished, so at the start of a cycle this is a kept slot.
+  function bit is_kept();
+    return life == RM_LIFE_DONE ||
+        (life == RM_LIFE_ABANDONED && reason == RM_REASON_DATA_INCOMPLETE);
   endfunction
 
   function string describe();
@@ -238,6 +253,7 @@ class dcm_model_txn;
       };
     text = {text, $sformatf(" %s %s", life.name(), reason.name())};
     if (end_cycle >= 0) text = {text, $sformatf(" end_ts %0d (cycle %0d)", end_ts, end_cycle)};
+    if (kept) text = {text, $sformatf(" kept (%0d kept ahead when it finished)", kept_ahead)};
     if (load_cycle >= 0) text = {text, $sformatf(" reported in cycle %0d", load_cycle + 1)};
     return text;
   endfunction
@@ -587,6 +603,8 @@ class dcm_ref_model;
     int unsigned        blind_next;
     dcm_model_txn       finishing;
     dcm_model_txn       oldest_finished;
+    dcm_model_txn       oldest_kept;
+    int unsigned        kept_at_start;
     dcm_model_txn       pick;
     bit                 completed_evt;
     bit                 abandoned_evt;
@@ -598,6 +616,8 @@ class dcm_ref_model;
     mode_write_illegal = 0;
     finishing = null;
     oldest_finished = null;
+    oldest_kept = null;
+    kept_at_start = 0;
     completed_evt = 0;
     abandoned_evt = 0;
 
@@ -612,11 +632,14 @@ class dcm_ref_model;
     // Both routes are compared on the registered state of this cycle.
     check_consistency(raised[RM_ERR_DIVERGENCE], raised_bank[RM_ERR_DIVERGENCE]);
 
-    // Oldest finished slot at the start of the cycle, by issue order.
-    foreach (pend_q[i])
-    if (pend_q[i].is_finished()) begin
-      oldest_finished = pend_q[i];
-      break;
+    // Oldest finished slot and oldest kept slot at the start of the cycle, by
+    // issue order (the order of the column commands).
+    foreach (pend_q[i]) begin
+      if (pend_q[i].is_finished() && oldest_finished == null) oldest_finished = pend_q[i];
+      if (pend_q[i].is_kept()) begin
+        if (oldest_kept == null) oldest_kept = pend_q[i];
+        kept_at_start++;
+      end
     end
 
     if (dev_reset) begin
@@ -642,12 +665,18 @@ class dcm_ref_model;
     end
     blind_count = blind_next;
 
-    // Report register: the transaction finishing in step 2 (its last beat or
-    // its missed beat) first, else the oldest slot finished at the start of
-    // the cycle; a loaded slot is FREE from the next cycle. When the register
-    // cannot load, the finishing one waits in its slot as DONE or ABANDONED.
+    // Report register, in a cycle where it can load: (1) the oldest kept slot,
+    // (2) else the transaction finishing in step 2 (its last beat or its
+    // missed beat), loaded directly, (3) else the oldest slot finished at the
+    // start of the cycle (abandoned by a command or a device reset), (4) else
+    // valid goes low. A loaded slot is FREE from the next cycle. A transaction
+    // finishing in step 2 that is not loaded now waits in its slot, kept, as
+    // DONE or ABANDONED DATA_INCOMPLETE.
+    if (finishing != null) finishing.kept_ahead = kept_at_start;
     if (!rpt_valid || m_txn_ready) begin
-      pick = (finishing != null) ? finishing : oldest_finished;
+      if (oldest_kept != null) pick = oldest_kept;
+      else if (finishing != null) pick = finishing;
+      else pick = oldest_finished;
       if (pick != null) begin
         rpt_valid = 1;
         rpt_txn = pick;
@@ -665,6 +694,7 @@ class dcm_ref_model;
         rpt_txn   = null;
       end
     end
+    if (finishing != null && finishing.load_cycle != cycle) finishing.kept = 1;
 
     update_status(raised, raised_bank, unjudged, completed_evt, abandoned_evt, clear_sticky);
     ts = ts + 1'b1;

@@ -363,12 +363,15 @@ class dcm_checker_env;
   endfunction
 
   // Latency: cycle the report appeared minus the pin cycle of its last data
-  // beat (one before the S1 cycle it completed in), for complete reports with
-  // m_txn_ready high from that beat until the report.
+  // beat (one before the S1 cycle it completed in), for complete reports under
+  // the specification's condition: m_txn_ready high since the last kept slot
+  // was loaded, that is high from that beat until the report and no slot
+  // kept from a stall when it completed (those go first).
   function void measure_latency(dcm_model_txn txn);
     longint beat_cycle;
     int     latency;
     if (txn.life != RM_LIFE_DONE) return;
+    if (txn.kept_ahead != 0) return;
     beat_cycle = txn.end_cycle - 1;
     if (last_ready_low_cycle >= beat_cycle) return;
     latency = int'(cycle - beat_cycle);

@@ -245,6 +245,9 @@ class dcm_stim_view;
   int unsigned row_count[STIM_ROWS];
   bit cfg_applied_now;
   bit mode_changed_now;
+  // S1 cycles so far in which a kept slot took the register while another
+  // transaction finished in step 2 (that one is kept in turn).
+  int unsigned kept_ahead_events;
 
   function new(stim_cfg_t cfg_pins);
     // The bench holds the monitor in reset from time 0, which resets all but
@@ -256,6 +259,7 @@ class dcm_stim_view;
     cfg_stale = 1;
     foreach (row_count[i]) row_count[i] = 0;
     seq = 0;
+    kept_ahead_events = 0;
     clear_state();
   endfunction
 
@@ -346,6 +350,21 @@ class dcm_stim_view;
 
   function int free_slots();
     return TB_PEND_DEPTH - slots.size();
+  endfunction
+
+  // A slot that finished in step 2 and still waits for the report register:
+  // DONE, or abandoned DATA_INCOMPLETE by a missed beat. At the start of an
+  // S1 cycle such a slot is a kept one.
+  static function bit is_kept(dcm_stim_txn txn);
+    return txn.life == STIM_LIFE_DONE ||
+        (txn.life == STIM_LIFE_ABANDONED && txn.reason == STIM_R_DATA_INCOMPLETE);
+  endfunction
+
+  // Kept slots at the start of the next S1 cycle.
+  function int kept_count();
+    int n = 0;
+    foreach (slots[i]) if (is_kept(slots[i])) n++;
+    return n;
   endfunction
 
   function bit pending_cfg();
@@ -538,10 +557,21 @@ class dcm_stim_view;
         end
       end
     end
-    // The report register.
+    // The report register, when it can load: the oldest kept slot, else the
+    // transaction finishing in this cycle's step 2, else the oldest slot
+    // finished before this cycle (abandoned by a command or a device reset).
+    // Slots are held oldest column command first. A transaction finishing in
+    // step 2 and not loaded now is kept.
     if (!rpt_valid || ready_now) begin
       dcm_stim_txn chosen;
-      chosen = finishing;
+      chosen = null;
+      foreach (slots[i])
+      if (slots[i].finish_s1 < s1 && is_kept(slots[i])) begin
+        chosen = slots[i];
+        break;
+      end
+      if (chosen != null && finishing != null) kept_ahead_events++;
+      if (chosen == null) chosen = finishing;
       if (chosen == null)
         foreach (slots[i])
         if (slots[i].life != STIM_LIFE_LIVE && slots[i].finish_s1 < s1) begin

@@ -11,9 +11,11 @@
 // One bit per bank.
 typedef bit [TB_BANKS-1:0] tst_bank_mask_t;
 
-// A report as it appeared on m_txn_*, with the first cycle it was shown.
+// A report as it appeared on m_txn_*, with the first cycle it was shown and
+// the cycle at whose ending edge it was transferred (-1 while it is not).
 typedef struct {
   longint              cycle;
+  longint              taken;
   logic                outcome;
   logic [3:0]          reason;
   logic                dir;
@@ -80,6 +82,7 @@ class dcm_test_watch;
   function tst_report_t sample_report();
     tst_report_t r;
     r.cycle = cycle;
+    r.taken = -1;
     r.outcome = vif.m_txn_outcome;
     r.reason = vif.m_txn_reason;
     r.dir = vif.m_txn_dir;
@@ -136,6 +139,7 @@ class dcm_test_watch;
         held = sample_report();
         seen.push_back(held);
       end else if (valid && !same_fields(held, sample_report())) hold_breaks++;
+      if (valid && vif.m_txn_ready === 1'b1) seen[seen.size()-1].taken = cycle;
       prev_valid = valid;
       prev_ready = vif.m_txn_ready === 1'b1;
     end
@@ -1968,6 +1972,298 @@ class tst_missed_beat_stream extends dcm_test;
   endtask
 endclass
 
+// Report order after a stall. Eight WRITEs of 4 beats to one bank, one every
+// other cycle, with the consumer stalled for three cycles while the first
+// report is on m_txn_*: the completion kept during the stall goes out before
+// the one finishing when the stall ends, which is kept in turn, and the
+// reports after them come 2 cycles after their last beat again. Then a long
+// walk of reads and writes at bursts of 4, 8 and 16 beats under random short
+// stalls: each direction's reports in the order of its column commands, no
+// OVERFLOW, and 2 cycles after the last beat once the last stall has drained.
+class tst_stall_order extends dcm_test;
+  localparam int WRITES = 8;
+  localparam int SEGMENTS = 10;
+  localparam int BURSTS = 100;  // per segment of the walk
+  localparam int TAIL_BURSTS = 40;  // after the last stall, ready high
+  localparam int STALL_RATE = 50;  // per mille of the cycles a stall may start in
+
+  // One column command of the walk as the controller issued it.
+  typedef struct {
+    bit                dir;
+    bit [TB_COL_W-1:0] col;
+    longint            pin;
+    longint            last_beat;  // pin cycle of its last data beat
+  } walk_cmd_t;
+
+  walk_cmd_t walk_cmds                                                          [$];
+  int        walk_first_seen;
+  longint    walk_first_pin;
+  longint    last_stall_end;  // last pin cycle with m_txn_ready low, -1 if none
+  int        last_stall_len;
+  int        n_stalls;
+  int        n_stall_cycles;
+  int        n_walk_cycles;
+  int        n_no_burst;
+
+  function new(string test_name, dcm_vif_t test_vif, int unsigned test_seed);
+    super.new(test_name, test_vif, test_seed);
+    // Configuration pins invalid: the mode comes from the mode writes alone.
+    start_cfg = stim_cfg(0, 3'd1, 4'd4, 4'd3);
+  endfunction
+
+  task body();
+    directed();
+    walk();
+  endtask
+
+  // ------------------------------------------------------------ directed
+
+  task directed();
+    longint    reset_last;
+    longint    p;
+    int        first_seen;
+    longint    exp_cycle  [WRITES];
+    longint    exp_taken  [WRITES];
+    longint    first_bad;
+    tst_snap_t s;
+    gen.monitor_reset(10);
+    // The last pin cycle with rst_n low: the stamp of S1 cycle x is x - reset_last - 1.
+    reset_last = gen.k;
+    first_seen = watch.seen.size();
+    gen.prea();
+    // Burst code 2 (4 beats, 2 data cycles), read latency 5, write latency 4.
+    gen.mrs(0, 3'd2, 4'd5, 4'd4);
+    gen.idle(30);
+    gen.act(0, TB_ROW_W'(1));
+    gen.idle(2);
+    p = gen.k + 1;
+    // Pin cycles p to p+14: a WRITE in every even one, its strobes 4 and 5
+    // cycles later; m_txn_ready low in p+7, p+8 and p+9.
+    for (int offset = 0; offset <= 2 * (WRITES - 1); offset++) begin
+      gen.set_ready(!(offset >= 7 && offset <= 9));
+      if (offset % 2 == 0) gen.col(1, 0, TB_COL_W'(2 * offset));
+      else gen.idle(1);
+    end
+    gen.set_ready(1);
+    gen.drain(8);
+    $display("[%0d] stall_order: %0d WRITEs from pin cycle %0d, ready low in %0d..%0d", gen.k,
+             WRITES, p, p + 7, p + 9);
+
+    // The specification's selection, cycle by cycle: column 0 on the pins
+    // from p+7 (2 cycles after its last beat in p+5), held through the stall
+    // and taken at the edge ending p+10; column 4 completed in the stall and
+    // was kept, so it goes in p+11 although column 8 completes in that S1
+    // cycle; column 8, kept behind it, in p+12; from column 12 on nothing is
+    // kept and each report is 2 cycles after its last beat (p+2i+5).
+    exp_cycle = '{p + 7, p + 11, p + 12, p + 13, p + 15, p + 17, p + 19, p + 21};
+    exp_taken = '{p + 10, p + 11, p + 12, p + 13, p + 15, p + 17, p + 19, p + 21};
+    expect_eq("directed: reports", 64'(watch.seen.size() - first_seen), 64'(WRITES));
+    for (int i = 0; i < WRITES && first_seen + i < watch.seen.size(); i++) begin
+      tst_report_t r = watch.seen[first_seen+i];
+      string       which = $sformatf("directed: report %0d", i);
+      expect_eq({which, ": column, in completion order"}, 64'(r.col), 64'(4 * i));
+      expect_eq({which, ": first cycle on m_txn_*"}, 64'(r.cycle - p), 64'(exp_cycle[i] - p));
+      expect_eq({which, ": cycle it was taken in"}, 64'(r.taken - p), 64'(exp_taken[i] - p));
+      expect_eq({which, ": outcome COMPLETE"}, 64'(r.outcome), 64'(0));
+      expect_eq({which, ": reason NONE"}, 64'(r.reason), 64'(STIM_R_NONE));
+      expect_eq({which, ": direction write"}, 64'(r.dir), 64'(1));
+      expect_eq({which, ": bank"}, 64'(r.bank), 64'(0));
+      expect_eq({which, ": row"}, 64'(r.row), 64'(1));
+      expect_eq({which, ": row flag"}, 64'(r.row_flag), 64'(STIM_RES_KNOWN));
+      expect_eq({which, ": burst code"}, 64'(r.bl), 64'(2));
+      expect_eq({which, ": burst flag"}, 64'(r.bflag), 64'(STIM_RES_KNOWN));
+      // The WRITE in pin cycle p+2i is acted on in S1 cycle p+2i+1; its last
+      // beat, in pin cycle p+2i+5, completes it in S1 cycle p+2i+6.
+      expect_eq({which, ": issue stamp"}, 64'(r.issue_ts),
+                64'(TB_TS_W'(p + 2 * longint'(i) - reset_last)));
+      expect_eq({which, ": end stamp"}, 64'(r.end_ts),
+                64'(TB_TS_W'(p + 2 * longint'(i) + 5 - reset_last)));
+    end
+    // m_txn_valid in each cycle from p+6 to p+22: high exactly in the cycles
+    // a report is shown (column 0 for four cycles, the others one each).
+    for (longint c = p + 6; c <= p + 22; c++) begin
+      tst_snap_t h = watch.at(c);
+      bit        exp_valid;
+      exp_valid = (c >= p + 7 && c <= p + 13) || c == p + 15 || c == p + 17 || c == p + 19 ||
+          c == p + 21;
+      expect_eq($sformatf("directed: m_txn_valid in cycle p+%0d", c - p), 64'(h.valid),
+                64'(exp_valid));
+    end
+    first_bad = -1;
+    for (longint c = reset_last + 1; c <= watch.cycle; c++) begin
+      tst_snap_t h = watch.at(c);
+      if (first_bad < 0 && (h.pulse !== '0 || h.overflow !== '0)) first_bad = c;
+    end
+    expect_eq("directed: first cycle with an error pulse or OVERFLOW (-1: none)", 64'(first_bad),
+              64'(-1));
+    s = watch.now();
+    expect_eq("directed: no error class raised", 64'(s.sticky), 64'(0));
+    expect_eq("directed: overflow_count", 64'(s.overflow), 64'(0));
+    expect_eq("directed: completed_count", 64'(s.completed), 64'(WRITES));
+    expect_eq("directed: abandoned_count", 64'(s.abandoned), 64'(0));
+    expect_eq("directed: occupancy after the drain", 64'(s.occupancy), 64'(0));
+  endtask
+
+  // ------------------------------------------------------------ walk
+
+  // Segments, each at its own mode: one burst every D cycles (D at least the
+  // data cycles), reads and writes at random to a few open banks, and a stall
+  // of 1 to D+1 cycles starting in about 5 % of the cycles while nothing is
+  // kept. A stall of at most D+1 cycles delays a slot's release by at most
+  // D+1 cycles, so with floor((L+cycles)/D) <= PEND_DEPTH-2 for both
+  // latencies L no column command finds the queue full.
+  task walk();
+    int banks  [$];
+    int n_bank;
+    walk_first_seen = watch.seen.size();
+    walk_first_pin  = gen.k + 1;
+    last_stall_end  = -1;
+    last_stall_len  = 0;
+    n_stalls        = 0;
+    n_stall_cycles  = 0;
+    n_walk_cycles   = 0;
+    n_no_burst      = 0;
+    n_bank          = TB_BANKS < 4 ? TB_BANKS : 4;
+    for (int seg = 0; seg < SEGMENTS; seg++) begin
+      bit [2:0] code;
+      int       cycles;
+      int       stride;
+      int       lat_max;
+      bit [3:0] rl;
+      bit [3:0] wl;
+      code    = 3'(2 + dcm_ctrl_stim::rnd(3));
+      cycles  = stim_cycles_of(code);
+      stride  = cycles + int'(dcm_ctrl_stim::rnd(3));
+      lat_max = (TB_PEND_DEPTH - 1) * stride - cycles - 1;
+      if (lat_max > 15) lat_max = 15;
+      rl = 4'(2 + dcm_ctrl_stim::rnd(lat_max - 1));
+      wl = 4'(1 + dcm_ctrl_stim::rnd(lat_max));
+      gen.set_ready(1);
+      gen.resync(code, rl, wl);
+      banks.delete();
+      for (int b = 0; b < n_bank; b++) begin
+        int bank = (b * TB_BANKS) / n_bank;
+        gen.act(bank, rnd_row());
+        banks.push_back(bank);
+      end
+      gen.idle(2);
+      $display("[%0d] stall_order walk segment %0d: burst code %0d, D=%0d, RL=%0d, WL=%0d", gen.k,
+               seg, code, stride, rl, wl);
+      segment(seg == SEGMENTS - 1, stride, banks);
+    end
+    gen.set_ready(1);
+    gen.drain(8);
+    check_walk();
+  endtask
+
+  task segment(bit last_segment, int stride, int banks[$]);
+    int stall_left = 0;
+    int total = BURSTS + (last_segment ? TAIL_BURSTS : 0);
+    for (int n = 0; n < total * stride; n++) begin
+      longint pin = gen.k + 1;
+      bit     stalls_on = !(last_segment && n >= BURSTS * stride);
+      // m_txn_ready of this pin cycle, before the S1 cycle that samples it.
+      if (stall_left > 0) begin
+        stall_left--;
+        gen.set_ready(0);
+      end else if (stalls_on && gen.view.kept_count() == 0 && dcm_ctrl_stim::chance(
+              STALL_RATE
+          )) begin
+        last_stall_len = 1 + int'(dcm_ctrl_stim::rnd(stride + 1));
+        last_stall_end = pin + longint'(last_stall_len) - 1;
+        stall_left = last_stall_len - 1;
+        n_stalls++;
+        gen.set_ready(0);
+      end else gen.set_ready(1);
+      n_walk_cycles++;
+      if (!gen.cur.ready) n_stall_cycles++;
+      gen.begin_cycle();
+      if (n % stride == 0) begin
+        bit dir = 1'(dcm_ctrl_stim::rnd(2));
+        int bank = banks[dcm_ctrl_stim::rnd(banks.size())];
+        // The direction with the longer latency is always free: its window
+        // comes after every window already scheduled.
+        if (!gen.col_ok(dir, bank)) dir = !dir;
+        if (gen.col_ok(dir, bank)) begin
+          walk_cmd_t cmd;
+          cmd.dir = dir;
+          cmd.col = gen.tag();
+          cmd.pin = pin;
+          gen.put_col(dir, bank, cmd.col);
+          cmd.last_beat = gen.last_col_last;
+          walk_cmds.push_back(cmd);
+        end else n_no_burst++;
+      end
+      gen.end_cycle();
+    end
+  endtask
+
+  function void check_walk();
+    walk_cmd_t by_dir    [2] [$];
+    int        next      [2];
+    int        n_late;
+    int        n_tail;
+    longint    tail_from;
+    longint    first_bad;
+    tst_snap_t s;
+    foreach (walk_cmds[i]) by_dir[walk_cmds[i].dir].push_back(walk_cmds[i]);
+    $display(
+        "[%0d] stall_order walk: %0d column commands (%0d reads, %0d writes) in %0d cycles, %0d stalls over %0d cycles, the last ending in pin cycle %0d",
+        gen.k, walk_cmds.size(), by_dir[0].size(), by_dir[1].size(), n_walk_cycles, n_stalls,
+        n_stall_cycles, last_stall_end);
+    expect_eq("walk: a burst at every burst slot", 64'(n_no_burst), 64'(0));
+    expect_eq("walk: reports", 64'(watch.seen.size() - walk_first_seen), 64'(walk_cmds.size()));
+    expect_true("walk: reads and writes issued", by_dir[0].size() > 0 && by_dir[1].size() > 0);
+    expect_true("walk: the consumer stalled", n_stalls > 0);
+    // Nothing is kept 2S cycles after a stall of S cycles: its kept slots, at
+    // most one per two of its cycles (a window is at least two cycles), go one
+    // per cycle while at most one joins them every two cycles.
+    tail_from = last_stall_end + 2 * longint'(last_stall_len) + 1;
+    next = '{0, 0};
+    n_late = 0;
+    n_tail = 0;
+    for (int i = walk_first_seen; i < watch.seen.size(); i++) begin
+      tst_report_t r = watch.seen[i];
+      int          d = int'(r.dir);
+      walk_cmd_t   cmd;
+      string       which;
+      which = $sformatf("walk: report %0d (%s)", i - walk_first_seen, d != 0 ? "write" : "read");
+      expect_eq({which, ": outcome COMPLETE"}, 64'(r.outcome), 64'(0));
+      expect_true({which, ": a column command of its direction left"}, next[d] < by_dir[d].size());
+      if (next[d] >= by_dir[d].size()) continue;
+      cmd = by_dir[d][next[d]];
+      next[d]++;
+      expect_eq({which, ": column, in the order of its direction's column commands"}, 64'(r.col),
+                64'(cmd.col));
+      if (r.cycle > cmd.last_beat + 2) n_late++;
+      if (cmd.last_beat >= tail_from) begin
+        n_tail++;
+        expect_eq({
+                  which,
+                  $sformatf(
+                      ": after the last stall, cycles after its last beat in %0d", cmd.last_beat
+                  )
+                  }, 64'(r.cycle - cmd.last_beat), 64'(2));
+      end
+    end
+    $display("[%0d] stall_order walk: %0d reports delayed by a stall, %0d checked after the last",
+             gen.k, n_late, n_tail);
+    expect_true("walk: a stall delayed a report", n_late > 0);
+    expect_true("walk: reports after the last stall", n_tail >= TAIL_BURSTS / 2);
+    first_bad = -1;
+    for (longint c = walk_first_pin; c <= watch.cycle; c++) begin
+      tst_snap_t h = watch.at(c);
+      if (first_bad < 0 && (h.pulse[2] !== 1'b0 || h.overflow !== '0)) first_bad = c;
+    end
+    expect_eq("walk: first cycle with OVERFLOW (-1: none)", 64'(first_bad), 64'(-1));
+    s = watch.now();
+    expect_eq("walk: no error class raised", 64'(s.sticky), 64'(0));
+    expect_eq("walk: overflow_count", 64'(s.overflow), 64'(0));
+    expect_eq("walk: abandoned_count", 64'(s.abandoned), 64'(0));
+    expect_eq("walk: occupancy after the drain", 64'(s.occupancy), 64'(0));
+  endfunction
+endclass
+
 function automatic dcm_test dcm_make_test(string name, dcm_vif_t vif, int unsigned seed);
   case (name)
     "main_path": begin
@@ -2032,6 +2328,10 @@ function automatic dcm_test dcm_make_test(string name, dcm_vif_t vif, int unsign
     end
     "missed_beat_stream": begin
       tst_missed_beat_stream t = new(name, vif, seed);
+      return t;
+    end
+    "stall_order": begin
+      tst_stall_order t = new(name, vif, seed);
       return t;
     end
     default: return null;
