@@ -467,7 +467,8 @@ Units and their interfaces
 unit                owns
 ==================  =================================================================
 dfs_tap             T registers of the transfer; address map, placed flag, burst
-                    known flag and beats (combinational on the T registers)
+                    known flag, beats and unframed flag (combinational on the T
+                    registers)
 dfs_config          configuration registers, own checks at load, overlap check,
                     ``check_now``, ``active``, ``cfg_err``, ``applied``, CONFIG event
 dfs_region_match    S1 region compare and the M registers; S2 claim, step, next,

@@ -1,7 +1,8 @@
 // dfs_region_match_checker: bound assertions on the region match. A claim is
 // made exactly by the active stream of the transfer's direction whose region
 // held its address; its next address and wrap follow the step rebuilt from the
-// tap and the configuration; unplaced events and drops are exact.
+// tap and the configuration; unplaced events and drops are exact; the
+// unframed flag is carried with the transfer.
 module dfs_region_match_checker #(
     parameter STREAMS = 4,
     parameter ADDR_W  = 30,
@@ -11,6 +12,7 @@ module dfs_region_match_checker #(
     input logic                          rst_n,
     input logic                          tap_valid,
     input logic                          tap_outcome,
+    input logic                          tap_unframed,
     input logic                          tap_dir,
     input logic [            ADDR_W-1:0] tap_addr,
     input logic                          tap_placed,
@@ -28,6 +30,7 @@ module dfs_region_match_checker #(
     input logic                          match_valid,
     input logic [            ADDR_W-1:0] match_addr,
     input logic                          match_outcome,
+    input logic                          match_unframed,
     input logic                          match_burst_ok,
     input logic [              TS_W-1:0] match_issue_ts,
     input logic [              TS_W-1:0] match_end_ts,
@@ -50,6 +53,7 @@ module dfs_region_match_checker #(
   logic                      past_tap_placed;
   logic [        ADDR_W-1:0] past_tap_addr;
   logic                      past_tap_outcome;
+  logic                      past_tap_unframed;
   logic [       STREAMS-1:0] past_enable;
   logic [       STREAMS-1:0] past_dir;
   logic [STREAMS*ADDR_W-1:0] past_base;
@@ -67,6 +71,7 @@ module dfs_region_match_checker #(
     past_tap_placed      <= tap_placed;
     past_tap_addr        <= tap_addr;
     past_tap_outcome     <= tap_outcome;
+    past_tap_unframed    <= tap_unframed;
     past_enable          <= stream_enable;
     past_dir             <= stream_dir;
     past_base            <= stream_base_flat;
@@ -149,6 +154,18 @@ module dfs_region_match_checker #(
           && (match_end_ts == past_tap_end_ts))
   else $error("dfs_region_match: M registers differ from the tap");
 
+  // The unframed flag is an M register of the transfer like its outcome: the
+  // tracker judges it in S2, so it must come from the same transfer.
+  a_unframed_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_rst_n && match_valid |-> match_unframed == past_tap_unframed)
+  else
+    $error(
+        "dfs_region_match: match_unframed %b after tap_unframed %b",
+        match_unframed,
+        past_tap_unframed
+    );
+
   a_transfer_follows :
   assert property (@(posedge clk) disable iff (!rst_n) past_rst_n |-> match_valid == past_tap_valid)
   else $error("dfs_region_match: match_valid %b after tap_valid %b", match_valid, past_tap_valid);
@@ -217,6 +234,11 @@ module dfs_region_match_checker #(
   cover property (@(posedge clk) disable iff (!rst_n) (claim != '0) && match_wrap);
   c_unplaced_drop :
   cover property (@(posedge clk) disable iff (!rst_n) unplaced_drop != '0);
+  c_unframed_claim :
+  cover property (@(posedge clk) disable iff (!rst_n) (claim != '0) && match_unframed);
+  c_unframed_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (claim != '0) && match_unframed && match_wrap);
   c_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) (claim != '0) ##1 (claim != '0));
 
@@ -227,6 +249,7 @@ module dfs_region_match_checker #(
         match_valid,
         match_addr,
         match_outcome,
+        match_unframed,
         match_burst_ok,
         claim,
         match_next,

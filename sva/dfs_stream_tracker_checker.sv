@@ -1,7 +1,8 @@
 // dfs_stream_tracker_checker: bound assertions on one stream's tracker. A
 // shadow position kept here by the specification's verdict table gives the
 // expected position, frame count and verdict of every transfer; the frame count
-// saturates, events need a claim, and the error flag is sticky.
+// saturates, events need a claim, the error flag is sticky, and an unframed
+// transfer moves the position as an abandoned one and raises nothing.
 module dfs_stream_tracker_checker #(
     parameter ADDR_W = 30,
     parameter CNT_W  = 16
@@ -14,6 +15,7 @@ module dfs_stream_tracker_checker #(
     input logic              drop,
     input logic [ADDR_W-1:0] match_addr,
     input logic              match_outcome,
+    input logic              match_unframed,
     input logic              match_burst_ok,
     input logic [ADDR_W-1:0] match_next,
     input logic              match_wrap,
@@ -35,6 +37,9 @@ module dfs_stream_tracker_checker #(
   localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
 
   wire               any_evt = jump_evt || short_evt || lost_evt || burst_evt;
+  // Unframed: an abandoned transfer with the reason UNFRAMED (the flag means
+  // nothing on a complete one); an abandoned one of any other reason is a hole.
+  wire               unframed = (match_outcome == OUTCOME_ABANDONED) && match_unframed;
 
   // Shadow position, kept from the unit's inputs by the specification's
   // verdict table and edge order (reset, restart, claim, drop); the verdict
@@ -70,8 +75,10 @@ module dfs_stream_tracker_checker #(
           end
         end
         default: begin
-          // A hole: it fills the expected slot only where there is one.
-          verdict_lost  = 1'b1;
+          // A hole fills the expected slot only where there is one; an
+          // unframed transfer moves the same way but is no evidence of a
+          // hole, so it raises no class.
+          verdict_lost  = !unframed;
           verdict_moves = model_known && (match_addr == model_expect);
         end
       endcase
@@ -105,6 +112,10 @@ module dfs_stream_tracker_checker #(
   logic              past_drop;
   logic              past_complete;
   logic [ADDR_W-1:0] past_addr;
+  logic              past_unframed_claim;
+  logic [ADDR_W-1:0] past_next;
+  logic              past_wrap;
+  logic [ADDR_W-1:0] past_expect;
   logic              past_known;
   logic [ CNT_W-1:0] past_frames;
   logic              past_err_flag;
@@ -112,21 +123,29 @@ module dfs_stream_tracker_checker #(
   logic              past_any_evt;
 
   always_ff @(posedge clk) begin
-    past_rst_n    <= rst_n;
-    past_restart  <= restart;
-    past_clear    <= clear_sticky;
-    past_claim    <= claim;
-    past_drop     <= drop;
-    past_complete <= (match_outcome == OUTCOME_COMPLETE);
-    past_addr     <= match_addr;
-    past_known    <= known;
-    past_frames   <= frames;
-    past_err_flag <= err_flag;
-    past_err_addr <= err_addr;
-    past_any_evt  <= any_evt;
+    past_rst_n          <= rst_n;
+    past_restart        <= restart;
+    past_clear          <= clear_sticky;
+    past_claim          <= claim;
+    past_drop           <= drop;
+    past_complete       <= (match_outcome == OUTCOME_COMPLETE);
+    past_addr           <= match_addr;
+    past_unframed_claim <= claim && unframed;
+    past_next           <= match_next;
+    past_wrap           <= match_wrap;
+    past_expect         <= expect_addr;
+    past_known          <= known;
+    past_frames         <= frames;
+    past_err_flag       <= err_flag;
+    past_err_addr       <= err_addr;
+    past_any_evt        <= any_evt;
   end
 
   wire run = past_rst_n && !past_restart;
+  // Against the unit's own position of the previous cycle, apart from the
+  // shadow: did the claimed transfer sit at the expected address?
+  wire past_in_order = past_known && (past_addr == past_expect);
+  wire [CNT_W-1:0] frames_after_wrap = (past_frames == CNT_MAX) ? CNT_MAX : past_frames + CNT_ONE;
 
   a_position_is_model :
   assert property (@(posedge clk) disable iff (!rst_n) model_reset_seen
@@ -217,6 +236,48 @@ module dfs_stream_tracker_checker #(
       past_rst_n && !past_any_evt |-> err_addr == past_err_addr)
   else $error("dfs_stream_tracker: error address changed without an error");
 
+  a_unframed_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) claim && unframed |-> !any_evt)
+  else
+    $error(
+        "dfs_stream_tracker: unframed transfer raised jump %b short %b lost %b burst %b",
+        jump_evt,
+        short_evt,
+        lost_evt,
+        burst_evt
+    );
+
+  a_abandoned_is_lost :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      claim && (match_outcome == OUTCOME_ABANDONED) && !match_unframed |-> lost_evt)
+  else $error("dfs_stream_tracker: an abandoned transfer of another reason raised no LOST");
+
+  a_unframed_advances :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run && past_unframed_claim && past_in_order |-> known && (expect_addr == past_next)
+          && (frames == (past_wrap ? frames_after_wrap : past_frames)))
+  else
+    $error(
+        "dfs_stream_tracker: unframed at the expected address: position %b %h frames %0d",
+        known,
+        expect_addr,
+        frames
+    );
+
+  // A drop in the same cycle as a claim cannot occur (a claim needs a placed
+  // transfer, a drop an unplaced one), so that case is left out.
+  a_unframed_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run && past_unframed_claim && !past_in_order && !past_drop |-> (known == past_known)
+          && (expect_addr == past_expect) && (frames == past_frames))
+  else
+    $error(
+        "dfs_stream_tracker: unframed elsewhere moved the position to %b %h frames %0d",
+        known,
+        expect_addr,
+        frames
+    );
+
   c_anchor :
   cover property (@(posedge clk) disable iff (!rst_n) verdict_moves && !model_known);
   c_jump :
@@ -227,6 +288,16 @@ module dfs_stream_tracker_checker #(
   cover property (@(posedge clk) disable iff (!rst_n) lost_evt && verdict_moves);
   c_lost_elsewhere :
   cover property (@(posedge clk) disable iff (!rst_n) lost_evt && !verdict_moves);
+  c_unframed_in_order :
+  cover property (@(posedge clk) disable iff (!rst_n) claim && unframed && verdict_moves);
+  c_unframed_elsewhere :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      claim && unframed && model_known && !verdict_moves);
+  c_unframed_unknown :
+  cover property (@(posedge clk) disable iff (!rst_n) claim && unframed && !model_known);
+  c_unframed_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      claim && unframed && verdict_moves && match_wrap);
   c_jump_and_burst :
   cover property (@(posedge clk) disable iff (!rst_n) jump_evt && burst_evt);
   c_wrap :

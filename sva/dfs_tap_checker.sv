@@ -26,6 +26,7 @@ module dfs_tap_checker #(
     input logic              cfg_map,
     input logic              tap_valid,
     input logic              tap_outcome,
+    input logic              tap_unframed,
     input logic              tap_dir,
     input logic [ADDR_W-1:0] tap_addr,
     input logic              tap_placed,
@@ -59,6 +60,7 @@ module dfs_tap_checker #(
   logic past_ready;
   logic [FIELDS_W-1:0] past_fields;
   logic past_outcome;
+  logic [3:0] past_reason;
   logic past_dir;
   logic [BA_W-1:0] past_bank;
   logic [ROW_W-1:0] past_row;
@@ -75,6 +77,7 @@ module dfs_tap_checker #(
     past_ready      <= s_txn_ready;
     past_fields     <= fields;
     past_outcome    <= s_txn_outcome;
+    past_reason     <= s_txn_reason;
     past_dir        <= s_txn_dir;
     past_bank       <= s_txn_bank;
     past_row        <= s_txn_row;
@@ -90,6 +93,9 @@ module dfs_tap_checker #(
       : {past_row, past_bank, past_col};
   wire expect_known = ((past_burst_flag == RES_KNOWN) || (past_burst_flag == RES_CONFIG))
       && (past_burst_len >= BL_MIN) && (past_burst_len <= BL_MAX);
+  // Unframed is the abandoned outcome with the one reason that is no hole; the
+  // reason of a complete transfer means nothing.
+  wire expect_unframed = (past_outcome == OUTCOME_ABANDONED) && (past_reason == REASON_UNFRAMED);
 
   // The tapped stream's own handshake: an offer not taken stays unchanged
   // while valid stays high. The producer has a reset of its own that this
@@ -131,6 +137,27 @@ module dfs_tap_checker #(
         "dfs_tap: placed %b burst_known %b disagree with the flags", tap_placed, tap_burst_known
     );
 
+  a_unframed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      past_rst_n |-> tap_unframed == expect_unframed)
+  else
+    $error(
+        "dfs_tap: unframed %b, outcome %b reason %0d gives %b",
+        tap_unframed,
+        past_outcome,
+        past_reason,
+        expect_unframed
+    );
+
+  a_unframed_is_abandoned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tap_unframed |-> tap_outcome == OUTCOME_ABANDONED)
+  else $error("dfs_tap: a complete transfer flagged unframed");
+
+  a_empty_not_unframed :
+  assert property (@(posedge clk) disable iff (!rst_n) !past_rst_n |-> !tap_unframed)
+  else $error("dfs_tap: unframed flag set by the fields cleared at reset");
+
   c_transfer :
   cover property (@(posedge clk) disable iff (!rst_n) tap_valid);
   c_offer_waits :
@@ -138,12 +165,31 @@ module dfs_tap_checker #(
   c_offer_withdrawn :
   cover property (@(posedge clk) disable iff (!rst_n)
       past_rst_n && past_valid && !past_ready && !s_txn_valid);
+  c_unframed :
+  cover property (@(posedge clk) disable iff (!rst_n) tap_valid && tap_unframed);
+  c_unframed_reason_complete :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      past_rst_n && tap_valid && (past_reason == REASON_UNFRAMED)
+          && (tap_outcome == OUTCOME_COMPLETE));
+  c_other_reason_abandoned :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      past_rst_n && tap_valid && (past_reason != REASON_UNFRAMED)
+          && (tap_outcome == OUTCOME_ABANDONED));
 
   // Meaningful in a four-state simulator or on a netlist; Verilator is
   // two-state and cannot produce an unknown value here.
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) past_rst_n |-> !$isunknown(
-      {tap_valid, tap_outcome, tap_dir, tap_addr, tap_placed, tap_burst_known, tap_burst_len}
+      {
+        tap_valid,
+        tap_outcome,
+        tap_unframed,
+        tap_dir,
+        tap_addr,
+        tap_placed,
+        tap_burst_known,
+        tap_burst_len
+      }
   ))
   else $error("dfs_tap: unknown value on a control output after reset");
 

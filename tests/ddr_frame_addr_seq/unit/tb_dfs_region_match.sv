@@ -1,7 +1,8 @@
 // Unit bench for dfs_region_match: the S1 compare against every enabled
 // stream of the transfer's direction, the M registers, and in S2 the claim,
-// next address, wrap, at-base, burst verdict, unplaced event and drop mask;
-// edges of regions directed, then random regions and transfers against a model.
+// next address, wrap, at-base, burst verdict, unplaced event and drop mask,
+// and the unframed flag carried to S2; edges of regions and unframed transfers
+// directed, then random regions and transfers against a model.
 module tb_dfs_region_match #(
     parameter int STREAMS = 4,
     parameter int ADDR_W  = 30,
@@ -11,13 +12,16 @@ module tb_dfs_region_match #(
   localparam int MAX_SHOWN = 20;
   localparam int WATCHDOG_CYCLES = 100000;
   localparam int RANDOM_CYCLES = 30000;
-  localparam int OUTPUTS = 12;
+  localparam int OUTPUTS = 13;
+  // Encoding from the specification, kept apart from the RTL header.
+  localparam logic [3:0] REASON_UNFRAMED = 4'd8;
   localparam longint SPACE = longint'(1) << ADDR_W;
 
   logic                      clk;
   logic                      rst_n;
   logic                      tap_valid;
   logic                      tap_outcome;
+  logic                      tap_unframed;
   logic                      tap_dir;
   logic [        ADDR_W-1:0] tap_addr;
   logic                      tap_placed;
@@ -35,6 +39,7 @@ module tb_dfs_region_match #(
   wire                       match_valid;
   wire  [        ADDR_W-1:0] match_addr;
   wire                       match_outcome;
+  wire                       match_unframed;
   wire                       match_burst_ok;
   wire  [          TS_W-1:0] match_issue_ts;
   wire  [          TS_W-1:0] match_end_ts;
@@ -54,6 +59,7 @@ module tb_dfs_region_match #(
       .rst_n            (rst_n),
       .tap_valid        (tap_valid),
       .tap_outcome      (tap_outcome),
+      .tap_unframed     (tap_unframed),
       .tap_dir          (tap_dir),
       .tap_addr         (tap_addr),
       .tap_placed       (tap_placed),
@@ -71,6 +77,7 @@ module tb_dfs_region_match #(
       .match_valid      (match_valid),
       .match_addr       (match_addr),
       .match_outcome    (match_outcome),
+      .match_unframed   (match_unframed),
       .match_burst_ok   (match_burst_ok),
       .match_issue_ts   (match_issue_ts),
       .match_end_ts     (match_end_ts),
@@ -100,6 +107,7 @@ module tb_dfs_region_match #(
   bit                     m_valid;
   longint                 m_addr;
   bit                     m_outcome;
+  bit                     m_unframed;
   bit                     m_placed;
   bit                     m_bknown;
   int                     m_code;
@@ -124,6 +132,11 @@ module tb_dfs_region_match #(
   int                     cov_drop = 0;
   int                     cov_no_match = 0;
   int                     cov_skipped = 0;  // next address not defined: not compared
+  // Unframed transfers claimed, in the random part and in all.
+  int                     cov_unframed_claim = 0;
+  int                     cov_unframed_claim_random = 0;
+  int                     cov_unframed_wrap = 0;
+  bit                     in_random = 0;
 
   `define CHECK(IDX, NAME, GOT, EXP) \
     begin \
@@ -188,6 +201,12 @@ module tb_dfs_region_match #(
         `CHECK(2, $sformatf("unplaced_drop[%0d]", s), unplaced_drop[s],
                unpl && m_dmask[s] && active[s])
         if (claim[s]) cov_claim[s]++;
+        // Counted on the unit's outputs: the directed part expects a number.
+        if (claim[s] && match_unframed) begin
+          cov_unframed_claim++;
+          if (in_random) cov_unframed_claim_random++;
+          if (match_wrap) cov_unframed_wrap++;
+        end
       end
       `CHECK(3, "unplaced_evt", unplaced_evt, unpl)
       if (unpl && (unplaced_drop != 0)) cov_drop++;
@@ -196,6 +215,7 @@ module tb_dfs_region_match #(
         `CHECK(5, "match_outcome", match_outcome, m_outcome)
         `CHECK(6, "match_issue_ts", match_issue_ts, m_issue)
         `CHECK(7, "match_end_ts", match_end_ts, m_end)
+        `CHECK(12, "match_unframed", match_unframed, m_unframed)
         if (n_match <= 1) begin
           `CHECK(8, "match_burst_ok", match_burst_ok,
                  n_match == 1 && m_bknown && m_code == m_scode[which])
@@ -218,6 +238,7 @@ module tb_dfs_region_match #(
       m_valid = 0;
       m_addr = 0;
       m_outcome = 0;
+      m_unframed = 0;
       m_placed = 0;
       m_bknown = 0;
       m_code = 0;
@@ -234,6 +255,7 @@ module tb_dfs_region_match #(
       m_valid = tap_valid;
       m_addr = longint'(tap_addr);
       m_outcome = tap_outcome;
+      m_unframed = tap_unframed;
       m_placed = tap_placed;
       m_bknown = tap_burst_known;
       m_code = int'(tap_burst_len);
@@ -291,6 +313,12 @@ module tb_dfs_region_match #(
     end else step();
   endtask
 
+  // The tap's unframed flag for a reason on the current outcome: abandoned
+  // with reason UNFRAMED, never a complete transfer.
+  task automatic set_reason(logic [3:0] reason);
+    tap_unframed = tap_outcome && (reason == REASON_UNFRAMED);
+  endtask
+
   // A transfer near or inside a random stream's region.
   task automatic random_txn();
     int     s = int'(rnd(longint'(STREAMS)));
@@ -313,6 +341,7 @@ module tb_dfs_region_match #(
     tap_addr = ADDR_W'(a);
     tap_dir = ($urandom_range(0, 3) == 0) ? !stream_dir[s] : stream_dir[s];
     tap_outcome = 1'($urandom);
+    set_reason(($urandom_range(0, 2) == 0) ? REASON_UNFRAMED : 4'($urandom));
     tap_placed = $urandom_range(0, 7) != 0;
     tap_burst_known = $urandom_range(0, 4) != 0;
     tap_burst_len = ($urandom_range(0, 2) == 0) ? 3'($urandom) : 3'(code);
@@ -359,6 +388,7 @@ module tb_dfs_region_match #(
     tap_dir = 1;
     tap_placed = 1;
     tap_outcome = 0;
+    tap_unframed = 0;
     foreach (tap_addr_list[i]) begin
       tap_addr = ADDR_W'(tap_addr_list[i]);
       tap_burst_known = i % 3 != 2;
@@ -369,13 +399,83 @@ module tb_dfs_region_match #(
     tap_valid = 0;
     step();
     step();
+    // Unframed transfers on stream 0: at the base, one that wraps exactly,
+    // back to back with a complete one of reason UNFRAMED (not unframed) and
+    // an abandoned one of another reason; an unframed one without an address
+    // (unplaced, never claimed); an unframed one in the other direction
+    // (not claimed) and one not taken (the flag is only compared on a transfer).
+    tap_burst_known = 1;
+    tap_burst_len   = 3'd3;
+    for (int i = 0; i < 8; i++) begin
+      tap_valid = 1;
+      tap_placed = 1;
+      tap_dir = 1;
+      case (i)
+        0: begin
+          tap_addr = ADDR_W'(64);
+          tap_outcome = 1;
+          set_reason(REASON_UNFRAMED);
+        end
+        1: begin
+          tap_addr = ADDR_W'(120);
+          tap_outcome = 1;
+          set_reason(REASON_UNFRAMED);
+        end
+        2: begin
+          tap_addr = ADDR_W'(72);
+          tap_outcome = 0;
+          set_reason(REASON_UNFRAMED);
+        end
+        3: begin
+          tap_addr = ADDR_W'(80);
+          tap_outcome = 1;
+          set_reason(4'd5);
+        end
+        4: begin
+          tap_addr = ADDR_W'(88);
+          tap_outcome = 1;
+          set_reason(REASON_UNFRAMED);
+          tap_placed = 0;
+        end
+        5: begin
+          tap_addr = ADDR_W'(96);
+          tap_outcome = 1;
+          set_reason(REASON_UNFRAMED);
+          tap_dir = 0;
+        end
+        6: begin
+          tap_addr = ADDR_W'(104);
+          tap_outcome = 1;
+          set_reason(REASON_UNFRAMED);
+          tap_valid = 0;
+        end
+        default: begin
+          tap_addr = ADDR_W'(112);
+          tap_outcome = 1;
+          set_reason(REASON_UNFRAMED);
+        end
+      endcase
+      step();
+    end
+    tap_valid = 0;
+    step();
+    step();
+    // Claimed and flagged: those at 64, 120 (which wraps) and 112.
+    checks++;
+    if (cov_unframed_claim != 3 || cov_unframed_wrap != 1) begin
+      errors++;
+      $display("[%0d] MISMATCH directed unframed claims %0d (expected 3), wraps %0d (expected 1)",
+               cycle, cov_unframed_claim, cov_unframed_wrap);
+    end
     // Random.
+    in_random = 1;
     for (int i = 0; i < RANDOM_CYCLES; i++) begin
       random_txn();
       applied = $urandom_range(0, 15) != 0;
       rst_n   = $urandom_range(0, 999) != 0;
       cfg_step($urandom_range(0, 15) == 0);
     end
+    in_random = 0;
     rst_n = 1;
     tap_valid = 0;
     step();
@@ -390,10 +490,13 @@ module tb_dfs_region_match #(
       if (cov_burst_bad == 0) why = {why, " no burst refused;"};
       if (cov_drop == 0) why = {why, " no unplaced drop;"};
       if (cov_no_match == 0) why = {why, " no unmatched transfer;"};
+      if (cov_unframed_claim_random == 0) why = {why, " no unframed claim in the random part;"};
       if (errors != 0) why = {why, $sformatf(" %0d mismatches;", errors)};
       $display(
           "tb_dfs_region_match: %0d cycles, %0d checks, %0d wraps, %0d unplaced drops, %0d transfers with no defined step",
           cycle, checks, cov_wrap, cov_drop, cov_skipped);
+      $display("tb_dfs_region_match: %0d unframed claims, %0d in the random part",
+               cov_unframed_claim, cov_unframed_claim_random);
       if (why == "") $display("TEST PASSED: tb_dfs_region_match checks=%0d", checks);
       else begin
         $display("TEST FAILED: tb_dfs_region_match%s", why);

@@ -1,7 +1,8 @@
 // Unit bench for dfs_tap: the T registers load every edge (valid only on a
 // transfer, fields whatever the handshake), reset empties them, and the
-// linear address, placed flag and burst-known flag follow the map and the
-// flags; directed cases, then random held offers against a small model.
+// linear address, placed, burst-known and unframed flags follow the map, the
+// flags and the outcome with its reason; directed cases, then random held
+// offers against a small model.
 module tb_dfs_tap #(
     parameter int BA_W  = 4,
     parameter int ROW_W = 16,
@@ -12,11 +13,12 @@ module tb_dfs_tap #(
   localparam int MAX_SHOWN = 20;
   localparam int WATCHDOG_CYCLES = 100000;
   localparam int RANDOM_CYCLES = 20000;
-  localparam int OUTPUTS = 9;
+  localparam int OUTPUTS = 10;
 
   // Encodings from the specification, kept apart from the RTL header.
   localparam logic [1:0] RES_KNOWN = 2'd1;
   localparam logic [1:0] RES_CONFIG = 2'd2;
+  localparam logic [3:0] REASON_UNFRAMED = 4'd8;
 
   logic              clk;
   logic              rst_n;
@@ -36,6 +38,7 @@ module tb_dfs_tap #(
   logic              cfg_map;
   wire               tap_valid;
   wire               tap_outcome;
+  wire               tap_unframed;
   wire               tap_dir;
   wire  [ADDR_W-1:0] tap_addr;
   wire               tap_placed;
@@ -69,6 +72,7 @@ module tb_dfs_tap #(
       .cfg_map         (cfg_map),
       .tap_valid       (tap_valid),
       .tap_outcome     (tap_outcome),
+      .tap_unframed    (tap_unframed),
       .tap_dir         (tap_dir),
       .tap_addr        (tap_addr),
       .tap_placed      (tap_placed),
@@ -87,10 +91,11 @@ module tb_dfs_tap #(
   int                     checks = 0;
   int                     errors = 0;
   int                     cycle = 0;
-  int                     evals           [OUTPUTS];
+  int                     evals                   [OUTPUTS];
   // Model: the T registers as the specification states them.
   bit                     m_valid;
   bit                     m_outcome;
+  bit          [     3:0] m_reason;
   bit                     m_dir;
   longint                 m_bank;
   longint                 m_row;
@@ -103,10 +108,15 @@ module tb_dfs_tap #(
   bit                     m_attached;
   // Stimulus coverage: every burst code with every burst flag, both maps
   // with the last column, a held offer, reset in operation.
-  int                     cov_code_flag   [      8] [4];
-  int                     cov_map_last_col[      2];
+  int                     cov_code_flag           [      8] [ 4];
+  int                     cov_map_last_col        [      2];
   int                     cov_held = 0;
   int                     cov_reset = 0;
+  // Every reason with both outcomes as a transfer; unframed transfers taken in
+  // the random part.
+  int                     cov_reason              [      2] [16];
+  int                     cov_unframed_random = 0;
+  bit                     in_random = 0;
 
   `define CHECK(IDX, NAME, GOT, EXP) \
     begin \
@@ -148,6 +158,10 @@ module tb_dfs_tap #(
       `CHECK(6, "tap_burst_len", tap_burst_len, m_code)
       `CHECK(7, "tap_issue_ts", tap_issue_ts, m_issue)
       `CHECK(8, "tap_end_ts", tap_end_ts, m_end)
+      // Unframed: abandoned with reason UNFRAMED; the reason of a complete
+      // transfer is no flag.
+      `CHECK(9, "tap_unframed", tap_unframed, m_outcome && (m_reason == REASON_UNFRAMED))
+      if (m_valid && m_outcome && m_reason == REASON_UNFRAMED && in_random) cov_unframed_random++;
     end
     if (s_txn_valid && !s_txn_ready && rst_n) cov_held++;
     @(posedge clk);
@@ -156,6 +170,7 @@ module tb_dfs_tap #(
       m_attached = 1;
       m_valid = 0;
       m_outcome = 0;
+      m_reason = 0;
       m_dir = 0;
       m_bank = 0;
       m_row = 0;
@@ -168,6 +183,7 @@ module tb_dfs_tap #(
     end else begin
       m_valid = s_txn_valid && s_txn_ready;
       m_outcome = s_txn_outcome;
+      m_reason = s_txn_reason;
       m_dir = s_txn_dir;
       m_bank = longint'(s_txn_bank);
       m_row = longint'(s_txn_row);
@@ -179,13 +195,15 @@ module tb_dfs_tap #(
       m_end = s_txn_end_ts;
       cov_code_flag[s_txn_burst_len][s_txn_burst_flag]++;
       if (s_txn_col == {COL_W{1'b1}}) cov_map_last_col[cfg_map]++;
+      if (s_txn_valid && s_txn_ready) cov_reason[s_txn_outcome][s_txn_reason]++;
     end
     #1;
   endtask
 
   task automatic random_fields();
     s_txn_outcome = 1'($urandom);
-    s_txn_reason = 4'($urandom);
+    // UNFRAMED more often than its share, so unframed transfers are many.
+    s_txn_reason = ($urandom_range(0, 3) == 0) ? REASON_UNFRAMED : 4'($urandom);
     s_txn_dir = 1'($urandom);
     s_txn_bank = BA_W'($urandom);
     s_txn_row = ROW_W'($urandom);
@@ -203,6 +221,7 @@ module tb_dfs_tap #(
     void'($urandom(seed));
     foreach (evals[i]) evals[i] = 0;
     foreach (cov_code_flag[c, f]) cov_code_flag[c][f] = 0;
+    foreach (cov_reason[o, r]) cov_reason[o][r] = 0;
     cov_map_last_col = '{0, 0};
     m_attached = 0;
     rst_n = 0;
@@ -230,6 +249,29 @@ module tb_dfs_tap #(
       s_txn_row = (code < 4) ? {ROW_W{1'b1}} : ROW_W'(1);
       step();
     end
+    // Every reason with both outcomes, as transfers: only abandoned with
+    // UNFRAMED is unframed; UNFRAMED on a complete transfer is not, nor is an
+    // abandon of any other reason. Then the flag after a transfer that is
+    // not one, and after a held offer that is.
+    for (int outcome = 0; outcome < 2; outcome++)
+    for (int reason = 0; reason < 16; reason++) begin
+      random_fields();
+      s_txn_valid   = 1;
+      s_txn_ready   = 1;
+      s_txn_outcome = 1'(outcome);
+      s_txn_reason  = 4'(reason);
+      step();
+    end
+    s_txn_outcome = 1;
+    s_txn_reason  = REASON_UNFRAMED;
+    step();
+    s_txn_outcome = 0;
+    step();
+    s_txn_outcome = 1;
+    s_txn_ready   = 0;
+    step();
+    s_txn_ready = 1;
+    step();
     // The map is read combinationally on the registered fields.
     random_fields();
     s_txn_valid = 1;
@@ -253,6 +295,7 @@ module tb_dfs_tap #(
     s_txn_valid = 0;
     // Random: offers held until taken, reset now and then.
     held = 0;
+    in_random = 1;
     for (int i = 0; i < RANDOM_CYCLES; i++) begin
       if (!held) begin
         s_txn_valid = 1'($urandom);
@@ -268,6 +311,7 @@ module tb_dfs_tap #(
       step();
     end
     // A held offer is taken before the end.
+    in_random = 0;
     rst_n = 1;
     s_txn_ready = 1;
     step();
@@ -280,11 +324,15 @@ module tb_dfs_tap #(
       if (cov_code_flag[c][f] == 0) why = {why, $sformatf(" code %0d flag %0d not driven;", c, f)};
       if (cov_map_last_col[0] == 0 || cov_map_last_col[1] == 0)
         why = {why, " last column not driven in both maps;"};
+      foreach (cov_reason[o, r])
+      if (cov_reason[o][r] == 0) why = {why, $sformatf(" outcome %0d reason %0d not taken;", o, r)};
+      if (cov_unframed_random == 0) why = {why, " no unframed transfer in the random part;"};
       if (cov_held == 0) why = {why, " no held offer;"};
       if (cov_reset == 0) why = {why, " no reset in operation;"};
       if (errors != 0) why = {why, $sformatf(" %0d mismatches;", errors)};
       $display("tb_dfs_tap: %0d cycles, %0d checks, %0d held offer cycles, %0d resets", cycle,
                checks, cov_held, cov_reset);
+      $display("tb_dfs_tap: %0d unframed transfers in the random part", cov_unframed_random);
       if (why == "") $display("TEST PASSED: tb_dfs_tap checks=%0d", checks);
       else begin
         $display("TEST FAILED: tb_dfs_tap%s", why);
