@@ -23,7 +23,9 @@ class dfs_coverage;
   localparam int P_APPLY_BACK_TO_BACK = 24;
   localparam int P_RESET_IN_OPERATION = 25;
   localparam int P_RESTART_OVERRIDE = 26;
-  localparam int P_WRAP = 27;  // 27..27+STREAMS-1: a wrap on every stream
+  localparam int P_UNFRAMED_AT_EXPECT = 27;
+  localparam int P_UNFRAMED_ELSEWHERE = 28;
+  localparam int P_WRAP = 29;  // 29..29+STREAMS-1: a wrap on every stream
   localparam int POINTS = P_WRAP + TB_STREAMS;
 
   longint hits        [POINTS];
@@ -75,6 +77,12 @@ class dfs_coverage;
     if (p.cfg_apply === 1'b1 && prev_apply && p.rst_n === 1'b1) hit(P_APPLY_BACK_TO_BACK);
     if (p.rst_n === 1'b0 && prev_rst_n && was_applied) hit(P_RESET_IN_OPERATION);
     if (d.restart_overrode) hit(P_RESTART_OVERRIDE);
+    // An unframed transfer counts only where its own verdict raised nothing.
+    if (!(d.raised[TB_C_JUMP] || d.raised[TB_C_SHORT] || d.raised[TB_C_LOST] ||
+          d.raised[TB_C_BURST])) begin
+      if (d.unframed_at_expect) hit(P_UNFRAMED_AT_EXPECT);
+      if (d.unframed_elsewhere) hit(P_UNFRAMED_ELSEWHERE);
+    end
     if (d.wrapped && claim >= 0) hit(P_WRAP + claim);
     prev_claim  = claim;
     prev_apply  = p.cfg_apply === 1'b1 && p.rst_n === 1'b1;
@@ -110,7 +118,9 @@ class dfs_coverage;
         "clear_sticky with an error",
         "applies in consecutive cycles",
         "reset in operation",
-        "restart overriding a judged transfer"
+        "restart overriding a judged transfer",
+        "unframed at the expected address, no class",
+        "unframed elsewhere or unknown, no class"
     };
     if (p >= P_WRAP) return $sformatf("wrap on stream %0d", p - P_WRAP);
     return names[p];

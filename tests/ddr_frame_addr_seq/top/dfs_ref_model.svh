@@ -14,6 +14,7 @@ class dfs_ref_model;
   typedef struct {
     bit               valid;
     bit               outcome;
+    bit [3:0]         reason;
     bit               dir;
     int               bank;
     longint           row;
@@ -147,6 +148,7 @@ class dfs_ref_model;
           p.valid,
           p.ready,
           p.outcome,
+          p.reason,
           p.dir,
           p.bank,
           p.row,
@@ -282,12 +284,22 @@ class dfs_ref_model;
         end
         if (!m_burst_known || m_stage.code != r.code) raised[TB_C_BURST] = 1;
       end else begin
-        raised[TB_C_LOST] = 1;
+        // Abandoned: the position moves only where the transfer filled the
+        // expected slot; it never anchors and is never judged for BURST. An
+        // abandon with reason UNFRAMED moves it the same way but raises
+        // nothing: the producer did not frame its data, so it is no hole.
+        bit unframed = m_stage.reason == TB_REASON_UNFRAMED;
         upd = known[claimer] && m_addr == expect_addr[claimer];
-        if (upd) last.lost_at_expect = 1;
-        else last.lost_elsewhere = 1;
-        if (!known[claimer]) last.abandoned_no_anchor = 1;
-        if (upd && wrap) last.wrap_by_abandoned = 1;
+        if (unframed) begin
+          if (upd) last.unframed_at_expect = 1;
+          else last.unframed_elsewhere = 1;
+        end else begin
+          raised[TB_C_LOST] = 1;
+          if (upd) last.lost_at_expect = 1;
+          else last.lost_elsewhere = 1;
+          if (!known[claimer]) last.abandoned_no_anchor = 1;
+          if (upd && wrap) last.wrap_by_abandoned = 1;
+        end
       end
       last.wrapped = upd && wrap;
       ev[claimer] = raised[TB_C_JUMP] || raised[TB_C_SHORT] || raised[TB_C_LOST] ||
@@ -409,6 +421,7 @@ class dfs_ref_model;
     m_region = next_mreg;
     t_stage.valid = p.valid && p.ready;
     t_stage.outcome = p.outcome;
+    t_stage.reason = p.reason;
     t_stage.dir = p.dir;
     t_stage.bank = int'(p.bank);
     t_stage.row = longint'(p.row);

@@ -408,6 +408,130 @@ class tst_abandoned_write extends dfs_test;
   endtask
 endclass
 
+// A walk of abandoned UNFRAMED transfers through a region: no class, no
+// stream error, no first error, every one counted and claimed, and no anchor
+// (the position stays unknown). An abandon of another reason then gives
+// exactly one LOST. Last, at a known position: an unframed transfer at the
+// expected address advances it (and wraps, counting a frame), one elsewhere
+// leaves it, and neither raises anything.
+class tst_unframed_walk extends dfs_test;
+  function new(string test_name, dfs_vif_t test_vif, int unsigned test_seed);
+    super.new(test_name, test_vif, test_seed);
+  endfunction
+
+  // An unframed write at addr: placed, burst length not resolved.
+  function dfs_txn_t unframed_at(longint addr);
+    dfs_txn_t t = at_addr(0, addr);
+    t.outcome = TB_ABANDONED;
+    t.reason = TB_REASON_UNFRAMED;
+    t.dir = TB_WRITE;
+    t.row_flag = TB_RES_KNOWN;
+    t.code = 0;
+    t.burst_flag = TB_RES_UNKNOWN;
+    return t;
+  endfunction
+
+  // Cycles from..to with any class pulse.
+  function int pulse_cycles(longint from, longint to);
+    int n = 0;
+    for (longint cyc = from; cyc <= to; cyc++) if (at(cyc).err_pulse !== 6'b000000) n++;
+    return n;
+  endfunction
+
+  task body();
+    localparam int WALK = 64;
+    localparam int BURSTS = 32;  // a frame of 256 beats in bursts of 8
+    dfs_cfg_t c = dfs_ctrl::empty_cfg();
+    dfs_txn_t t;
+    longint   cols = longint'(1) << TB_COL_W;
+    longint a, n, b, first, last, nl, lost_addr, nx, ne, nw, nf, nk;
+    // Stream 0 alone: a base on the 8-beat grid a little below a column
+    // block, so the walk runs past the last column into the next bank.
+    b = cols * (1 + dfs_driver::rnd(64)) - 8 * (1 + dfs_driver::rnd(16));
+    c.map = TB_MAP_RBC;
+    c.enable[0] = 1;
+    c.dir[0] = TB_WRITE;
+    c.base[0] = b;
+    c.frame_len[0] = longint'(BURSTS) * 8;
+    c.code[0] = 3;
+    start(c, a);
+    drv.idle(2);
+    // 64 unframed transfers in raster order, one every 1 to 4 cycles, twice
+    // round the region.
+    for (int i = 0; i < WALK; i++) begin
+      send(unframed_at(b + longint'(i % BURSTS) * 8), last);
+      if (i == 0) first = last;
+      drv.idle(int'(dfs_driver::rnd(4)));
+    end
+    drv.idle(4);
+    n = drv.now() - 1;
+    expect_eq("configuration: stream 0 active", 64'(at(a + 2).stream_active), 1);
+    expect_eq("walk: no LOST pulse", 64'(pulses(TB_C_LOST, a, n)), 0);
+    expect_eq("walk: no class pulse at all", 64'(pulse_cycles(a, n)), 0);
+    expect_eq("walk: lost_count", 64'(count_of(n, TB_C_LOST)), 0);
+    expect_eq("walk: no sticky flag", 64'(at(n).err_sticky), 0);
+    expect_eq("walk: stream_err[0]", 64'(serr_of(n, 0)), 0);
+    expect_eq("walk: stream_err_addr[0]", err_addr_of(n, 0), 0);
+    expect_eq("walk: first_err_valid", 64'(at(n).first_err_valid), 0);
+    expect_eq("walk: txn_count", 64'(at(n).txn_count), 64'(WALK));
+    expect_eq("walk: claimed_count", 64'(at(n).claimed_count), 64'(WALK));
+    for (longint cyc = first + 3; cyc <= n; cyc++)
+      expect_eq($sformatf("walk: no anchor, stream_known[0] in cycle %0d", cyc), 64'(known_of(cyc, 0
+                )), 0);
+    expect_eq("walk: expected address 0 while unknown", expect_of(n, 0), 0);
+    expect_eq("walk: no frame counted while unknown", frames_of(n, 0), 0);
+    // An abandon of another reason in the region: one LOST.
+    lost_addr = b + dfs_driver::rnd(BURSTS) * 8;
+    t = unframed_at(lost_addr);
+    t.reason = TB_REASON_DATA_INCOMPLETE;
+    send(t, nl);
+    drv.idle(4);
+    n = drv.now() - 1;
+    expect_pulse("DATA_INCOMPLETE: LOST", nl + 3, 6'b001000);
+    expect_eq("exactly one LOST pulse", 64'(pulses(TB_C_LOST, a, n)), 1);
+    expect_eq("lost_count", 64'(count_of(n, TB_C_LOST)), 1);
+    expect_eq("stream_err[0]", 64'(serr_of(n, 0)), 1);
+    expect_eq("stream_err_addr[0]", err_addr_of(n, 0), 64'(lost_addr));
+    expect_eq("first_err_valid", 64'(at(n).first_err_valid), 1);
+    expect_eq("first error LOST", 64'(at(n).first_err_class), TB_C_LOST);
+    expect_eq("first error stream", 64'(at(n).first_err_stream), 0);
+    expect_eq("first error address", 64'(at(n).first_err_addr), 64'(lost_addr));
+    expect_eq("sticky: LOST only", 64'(at(n).err_sticky), 6'b001000);
+    expect_eq("txn_count with the LOST", 64'(at(n).txn_count), 64'(WALK + 1));
+    expect_eq("claimed_count with the LOST", 64'(at(n).claimed_count), 64'(WALK + 1));
+    expect_eq("the LOST does not anchor", 64'(known_of(n, 0)), 0);
+    // At a known position: anchor at the base, then unframed at the expected
+    // address (advances), in order to the last burst, unframed there (wraps,
+    // one frame), unframed elsewhere (unchanged), in order at the base.
+    send(at_addr(0, b), nk);
+    send(unframed_at(b + 8), ne);
+    for (int i = 2; i < BURSTS - 1; i++) send(at_addr(0, b + longint'(i) * 8), n);
+    send(unframed_at(b + longint'(BURSTS - 1) * 8), nw);
+    send(unframed_at(b + 64), nx);
+    send(at_addr(0, b), nf);
+    drv.idle(5);
+    n = drv.now() - 1;
+    expect_eq("anchor on the complete transfer", 64'(known_of(nk + 3, 0)), 1);
+    expect_eq("unframed at the expected address: advances", expect_of(ne + 3, 0), 64'(b + 16));
+    expect_pulse("unframed at the expected address: nothing", ne + 3, 6'b000000);
+    expect_eq("unframed at the last burst: wraps", expect_of(nw + 3, 0), 64'(b));
+    expect_eq("no frame before the wrap", frames_of(nw + 2, 0), 0);
+    expect_eq("unframed at the last burst: one frame", frames_of(nw + 3, 0), 1);
+    expect_pulse("unframed wrap: nothing", nw + 3, 6'b000000);
+    expect_eq("unframed elsewhere: still known", 64'(known_of(nx + 3, 0)), 1);
+    expect_eq("unframed elsewhere: unchanged", expect_of(nx + 3, 0), 64'(b));
+    expect_pulse("unframed elsewhere: nothing", nx + 3, 6'b000000);
+    expect_pulse("in order after the wrap", nf + 3, 6'b000000);
+    expect_eq("final position", expect_of(n, 0), 64'(b + 8));
+    expect_eq("final frames", frames_of(n, 0), 1);
+    expect_eq("still exactly one LOST", 64'(count_of(n, TB_C_LOST)), 1);
+    expect_eq("no pulse after the LOST", 64'(pulse_cycles(nl + 4, n)), 0);
+    expect_eq("final sticky: LOST only", 64'(at(n).err_sticky), 6'b001000);
+    expect_eq("stream error address still the LOST", err_addr_of(n, 0), 64'(lost_addr));
+    expect_eq("every transfer claimed", 64'(at(n).claimed_count), 64'(WALK + 1 + BURSTS + 2));
+  endtask
+endclass
+
 // Wrong burst lengths: a wrong code (on the anchor too), burst flag UNKNOWN,
 // a code that is no length, flag 3; flag CONFIG with the right code passes;
 // a JUMP and a BURST from one transfer.
@@ -895,6 +1019,15 @@ class tst_random_faults extends dfs_test;
     return c;
   endfunction
 
+  // The reason of an abandoned transfer: UNFRAMED (no class) half the time,
+  // else any other code, those the producer uses and those it does not.
+  function bit [3:0] abandon_reason();
+    bit [3:0] reason;
+    if (dfs_driver::rnd(2) == 0) return TB_REASON_UNFRAMED;
+    do reason = 4'(1 + dfs_driver::rnd(15)); while (reason == TB_REASON_UNFRAMED);
+    return reason;
+  endfunction
+
   // One transfer of stream s: in order, or one of the faults.
   function dfs_txn_t pick_txn(int s);
     dfs_txn_t t;
@@ -906,10 +1039,14 @@ class tst_random_faults extends dfs_test;
     else if (kind < 72) t.addr = ctrl.last_addr[s];  // repeat
     else if (kind < 75) t.addr = ctrl.pos[s] - bt * (1 + dfs_driver::rnd(3));  // step back
     else if (kind < 78) t.addr = ctrl.cfg.base[s];  // restart early
-    else if (kind < 81) t.outcome = TB_ABANDONED;  // a hole at the expected address
-    else if (kind < 83) begin
+    else if (kind < 81) begin
+      // A hole at the expected address, or an unframed transfer there.
       t.outcome = TB_ABANDONED;
-      t.addr = ctrl.grid_addr(s);
+      t.reason  = abandon_reason();
+    end else if (kind < 83) begin
+      t.outcome = TB_ABANDONED;
+      t.reason  = abandon_reason();
+      t.addr    = ctrl.grid_addr(s);
     end else if (kind < 86) t.code = 1 + int'(dfs_driver::rnd(4));  // maybe a wrong code
     else if (kind < 88) t.burst_flag = 2'(dfs_driver::rnd(4));
     else if (kind < 90)
@@ -1225,6 +1362,10 @@ function automatic dfs_test dfs_make_test(string name, dfs_vif_t vif, int unsign
     end
     "abandoned_write": begin
       tst_abandoned_write t = new(name, vif, seed);
+      return t;
+    end
+    "unframed_walk": begin
+      tst_unframed_walk t = new(name, vif, seed);
       return t;
     end
     "wrong_burst": begin

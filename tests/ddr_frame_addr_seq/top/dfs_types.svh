@@ -19,6 +19,9 @@ localparam bit [1:0] TB_RES_UNKNOWN = 2'd0;
 localparam bit [1:0] TB_RES_KNOWN = 2'd1;
 localparam bit [1:0] TB_RES_CONFIG = 2'd2;
 localparam bit TB_MAP_RBC = 1'b0;
+// Abandon reasons: UNFRAMED is the one the verdicts look at (no class).
+localparam bit [3:0] TB_REASON_DATA_INCOMPLETE = 4'd7;
+localparam bit [3:0] TB_REASON_UNFRAMED = 4'd8;
 localparam int TB_CLASSES = 6;
 localparam int TB_C_CONFIG = 0;
 localparam int TB_C_JUMP = 1;
@@ -89,6 +92,8 @@ typedef struct {
   bit lost_elsewhere;
   bit wrapped;
   bit wrap_by_abandoned;
+  bit unframed_at_expect;   // an unframed transfer at the expected address
+  bit unframed_elsewhere;   // an unframed transfer elsewhere or with position unknown
   bit drop_known;           // UNPLACED took a known position away
   bit check_cycle;
   bit check_fail[5];        // C1..C5 failed for some enabled stream
