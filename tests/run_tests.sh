@@ -99,7 +99,7 @@ xstart_one() {
 export -f checkers_of build_one verdict run_one xstart_one
 
 # Run names: "<block>:<bench>[_<overrides>]:<seed>", "<block>:top:<test>:<set>:<seed>",
-# "<block>:system:<set>:<seed>" and "<block>:xstart:rtl".
+# "<block>:system:<case>:<set>:<seed>" and "<block>:xstart:rtl".
 builds=() runs=() missing=0
 for entry in $BLOCKS; do
   block=${entry%%:*} prefix=${entry#*:}
@@ -121,11 +121,11 @@ for entry in $BLOCKS; do
     runs+=("$block:top:$test:$set:$seed $block/top-$set tb_$block $seed +test=$test")
   done <"$cases/top_tests.txt"
   # Optional: a system bench with another block, tests/<block>/system/.
-  [ -f "$cases/system_tests.txt" ] && while read -r seed set; do
-    [ -z "${seed:-}" ] || [ "${seed:0:1}" = "#" ] && continue
+  [ -f "$cases/system_tests.txt" ] && while read -r sys_case seed set; do
+    [ -z "${sys_case:-}" ] || [ "${sys_case:0:1}" = "#" ] && continue
     if [ "$set" = small ]; then flag=+define+${prefix^^}_SMALL; else flag=; fi
     builds+=("$block $block/system-$set tb_${prefix}_system${flag:+ $flag}")
-    runs+=("$block:system:$set:$seed $block/system-$set tb_${prefix}_system $seed")
+    runs+=("$block:system:$sys_case:$set:$seed $block/system-$set tb_${prefix}_system $seed +case=$sys_case")
   done <"$cases/system_tests.txt"
 done
 
