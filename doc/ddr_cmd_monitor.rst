@@ -312,7 +312,8 @@ invalid word becomes all zeros, the *invalid word*. It is then filtered:
 ``prev <= word`` every edge, and ``accepted <= word`` at an edge where
 ``word == prev``. A word is therefore accepted only after it has been
 identical on two consecutive cycles, so a multi-bit change whose bits reach
-the pins less than one clock period apart is never accepted mid-skew. ``prev`` and ``accepted`` are control state, reset to the invalid word. In
+the pins less than one clock period apart is never accepted mid-skew.
+``prev`` and ``accepted`` are control state, reset to the invalid word. In
 the first cycle after a monitor reset the synchronizer still holds a sample
 taken before the last reset edge (a power-up value if the clock had not run
 before it), so the filter sees the invalid word in that cycle: only pin
