@@ -88,7 +88,7 @@ What was run for the release, on main unless said otherwise:
 
 - `make lint`, `make test`, `make elab`, `make formal`, `make coverage` and
   `make mutants`, all through `.ci/run` on a clean clone.
-- `make test`: 24 unit runs and 40 top-level runs of the monitor (16 tests,
+- `make test`: 24 unit runs and 42 top-level runs of the monitor (17 tests,
   both parameter sets). Every top-level run checks every output on every cycle
   against the independent reference model (bank state in an associative array
   keyed by bank).
@@ -102,17 +102,17 @@ What was run for the release, on main unless said otherwise:
   tracker, no assumption); the mode state comes out of reset at the invalid
   word and never shows a reserved burst code unless the mode is UNKNOWN (which
   is why the pending queue has no guard for one); the report takes the slot
-  finishing now (last beat or missed beat) first and is never left empty when
-  a slot could load.
+  finishing now (last beat or missed beat) only when no slot is kept by a
+  stall, takes a LIVE slot only then, and is never left empty when a slot
+  could load; a slot it takes otherwise is of the kept slots if there are any
+  and no slot of that pool is older (with the age matrix left free, the proof
+  does not show that one is taken; simulation checks that).
 - `make pnr` (stock OpenROAD flow, `flow/ddr_cmd_monitor/`), on a clone of
-  main at the commit "Report: a transaction abandoned by a missed beat is
-  loaded in the cycle of that beat"; the monitor's RTL, flow settings and the
-  report reader have not changed since. It took 39 minutes on 8 cores beside
-  other work. Its last step, `flow/path_slack.tcl`, was run again through
-  `make pnr` on the finished layout after the script gained its net and port
-  figures (the flow had nothing left to rebuild). The routed netlist of that
-  run was then used by `make netlist-test` and `make xstart` from main
-  (`PNR_WORK` pointing at it).
+  main at the commit "Report: step-2 finishes in the order they finished";
+  the monitor's RTL, flow settings and the report reader have not changed
+  since. It took 91 minutes on 8 cores beside other builds and tests. The
+  routed netlist of that run was then used by `make netlist-test` and `make
+  xstart` from main (`PNR_WORK` pointing at it).
 - Port constraints (`flow/<block>/constraint.sdc`, every block alike): each
   input arrives 0 to 2.0 ns after the edge (20 % of the period at most, no
   minimum clock-to-output assumed of its driver) and each output must be
@@ -122,16 +122,16 @@ What was run for the release, on main unless said otherwise:
 
 | figure | target | measured | measured by |
 |---|---|---|---|
-| report latency, last data beat on the pins to `m_txn_valid`, ready high | at most 2 cycles | 2 cycles in every top-level run (largest seen) | `make test` (printed by every top-level test) |
+| report latency, last data beat on the pins to `m_txn_valid`, `m_txn_ready` high since the last kept slot was loaded | at most 2 cycles | 2 cycles in every top-level run (largest seen) | `make test` (printed by every top-level test) |
 | commands acted on per clock, command on every cycle | 1 | 1.000 (10,000 in 10,000 cycles, 3 runs) | `make test`, `one_cmd_per_clock` |
-| RTL line points, branch points, cover points | 90 %, 90 %, all | 68 of 68, 136 of 136, 72 of 72 | `make coverage` |
+| RTL line points, branch points, cover points | 90 %, 90 %, all | 68 of 68, 138 of 138, 73 of 73 | `make coverage` |
 | planted faults killed | 30 of 30, at most 2 waived | 30 of 30 killed, none waived | `make mutants` |
-| cells after synthesis, IHP SG13G2 | under 10,000 (architecture estimate) | 9,746 | `make pnr` (synthesis report) |
-| worst setup slack at 10 ns, slow corner, after route | no negative slack | +1.80 ns, 0 setup violations | `make pnr` (`6_finish.rpt`, read by `flow/report_summary.sh`) |
-| worst hold slack, fast corner, after route | no negative slack | +0.13 ns, 0 hold violations | `make pnr` (as above) |
-| port paths after route: from inputs, to outputs | no negative slack | setup (slow) +3.35 ns, +6.29 ns; hold (fast) +0.19 ns, +0.45 ns; the clock-tree step inserted 82 hold buffers for 85 endpoints | `make pnr` (`flow/path_slack.tcl`; buffers from the flow's `4_1_cts.log`) |
-| routing | every net routed, no router DRC violation | 11,266 signal nets of two or more pins, 0 without a wire; router DRC clean after 8 iterations; 0 antenna, slew and capacitance violations | `make pnr` (`flow/path_slack.tcl`; `5_route_drc.rpt` empty) |
-| max-fanout warnings | none on a path under 1 ns of slack | 90, all clock-tree nets (`clknet_0_clk`, which drives clock buffers only, and 89 `clknet_leaf_*`), on no data path; the flops they clock have at least +1.80 ns | `make pnr` (`flow/path_slack.tcl`) |
+| cells after synthesis, IHP SG13G2 | under 10,000 (architecture estimate) | 9,793 | `make pnr` (synthesis report) |
+| worst setup slack at 10 ns, slow corner, after route | no negative slack | +1.77 ns, 0 setup violations | `make pnr` (`6_finish.rpt`, read by `flow/report_summary.sh`) |
+| worst hold slack, fast corner, after route | no negative slack | +0.08 ns, 0 hold violations | `make pnr` (as above) |
+| port paths after route: from inputs, to outputs | no negative slack | setup (slow) +4.48 ns, +6.52 ns; hold (fast) +0.08 ns, +0.45 ns; the clock-tree step inserted 79 hold buffers for 49 endpoints | `make pnr` (`flow/path_slack.tcl`; buffers from the flow's `4_1_cts.log`) |
+| routing | every net routed, no router DRC violation | 11,273 signal nets of two or more pins, 0 without a wire; router DRC clean after 7 iterations; 0 antenna, slew and capacitance violations | `make pnr` (`flow/path_slack.tcl`; `5_route_drc.rpt` empty) |
+| max-fanout warnings | none on a path under 1 ns of slack | 89, all clock-tree nets (`clknet_0_clk`, which drives clock buffers only, and 88 `clknet_leaf_*`), on no data path; the flops they clock have at least +1.77 ns | `make pnr` (`flow/path_slack.tcl`) |
 | synthesized netlist, one top-level test | passes | `random_mixed` seed 1 passes on the flow's netlist with the PDK's Liberty cells: 1,097,414 checks, 0 errors | `make netlist-test` |
 | routed netlist from X in Icarus | every control output known after reset | one-edge reset, then 681 cycles with traffic: 108,279 control-output bits checked, 0 X or Z | `make xstart` |
 
@@ -154,6 +154,7 @@ What was run for the release, on main unless said otherwise:
 | `consistency_fault_two_banks` | two banks forced at once: `consistency_bank` is the lower one |
 | `consistency_fault_open_row` | a row mismatch forced on an OPEN bank |
 | `consistency_quiet` | long legal traffic: `consistency_err` stays low |
+| `stall_order` | eight WRITEs with the consumer stalled for three cycles: the completion kept during the stall goes before the one finishing when it ends, each report in the cycle the specification gives; then a walk of reads and writes in bursts of 4, 8 and 16 beats under short random stalls: each direction's reports in command order, no OVERFLOW, 2 cycles after the last beat once the stalls have drained |
 | `missed_beat_stream` | a read on every cycle at latencies needing every slot and all but one, one strobe missing: its DATA_INCOMPLETE report 2 cycles after the missing strobe, every other report 2 cycles after its beat, no OVERFLOW or ORPHAN_DATA |
 
 ## ddr_cmd_spacing
@@ -227,22 +228,28 @@ Taps a valid/ready transaction stream with the monitor's report fields
 that each walks its region in raster order under either address map
 (row-bank-column or bank-row-column): the first transfer anchors, each later
 one must sit at the expected next address, the region's end wraps and counts.
-JUMP, SHORT_FRAME, LOST (an abandoned transfer inside a region; one hole is
-one error), BURST, UNPLACED (row flagged unknown: counted, not judged) and
+JUMP, SHORT_FRAME, LOST (an abandoned transfer inside a region, one hole one
+error; an abandon with reason UNFRAMED, data the producer did not frame, is
+no evidence of a hole and raises nothing), BURST, UNPLACED (row flagged unknown: counted, not judged) and
 CONFIG (an illegal setting or two enabled regions that overlap). Per stream:
 position known, frame count, address of its latest error. Three register
 stages: a transfer on the tap shows its error pulse 3 cycles later.
 Parameters `STREAMS=4, BANKS=16, ROW_W=16, COL_W=10, TS_W=16, CNT_W=16`; small
 set `STREAMS=2, BANKS=8`.
 
-Tests: 16 unit runs (five units), 33 top-level runs (`clean_frames` on four
+Tests: 16 unit runs (five units), 35 top-level runs (`clean_frames` on four
 interleaved streams with both maps, `skip_repeat_back`, `early_restart`,
 `abandoned_write`, `wrong_burst`, `unknown_rows`, `overlap_regions`,
 `late_attach`, `apply_mid_run`, `clear_same_cycle`, `random_faults`,
-`rate_latency`, `counter_saturation` at 16 bits, `address_space_edges`) and 3
-system runs: `ddr_cmd_monitor` driven from its command
-pins with its report port on the tap, two frames written and two read, one
-write whose data never comes abandoned by the monitor and seen here as LOST.
+`rate_latency`, `counter_saturation` at 16 bits, `address_space_edges`,
+`unframed_walk`: 64 UNFRAMED abandons raise nothing, one of another reason
+is LOST) and 7 system runs of `ddr_cmd_monitor` driven from its command pins
+with its report port on the tap: `frames_and_lost` (two frames written and
+two read, one write whose data never comes abandoned by the monitor and seen
+here as LOST), `stalled_consumer` (a raster walk with the consumer holding
+`m_txn_ready` low for short spells: no JUMP, SHORT_FRAME, LOST or OVERFLOW)
+and `reset_without_mode_pins` (the monitor reset mid-walk with
+`cfg_valid` low, then a walk on a new row reported UNFRAMED: no LOST).
 
 ## Companion figures
 
@@ -250,13 +257,13 @@ write whose data never comes abandoned by the monitor and seen here as LOST.
 |---|---|---|---|---|---|
 | judged per clock, input every cycle | 1 | 1.000 (100 in 100) | 1.000 | 1.000 (600 in 600) | `make test`, `rate_latency` |
 | latency, pins (tap) to error pulse | the specification's | 3 cycles (`m_viol_valid`, empty FIFO) | 2 cycles | 3 cycles | `make test`, `rate_latency` |
-| cells after synthesis, IHP SG13G2 | - | 10,374 | 2,958 | 9,324 | `make synth BLOCK=<block>` |
-| worst setup slack at 10 ns, slow corner, floorplan | no negative slack | +5.41 ns | +2.71 ns | +4.37 ns | `make synth BLOCK=<block>` |
+| cells after synthesis, IHP SG13G2 | - | 10,374 | 2,958 | 9,323 | `make synth BLOCK=<block>` |
+| worst setup slack at 10 ns, slow corner, floorplan | no negative slack | +5.41 ns | +2.71 ns | +4.36 ns | `make synth BLOCK=<block>` |
 
 `make synth` runs the stock flow with the block's `flow/<block>/config.mk`
 as far as the floorplan, where the flow first reports timing (no placement or
-wire parasitics, ideal clocks); the figures are from one run on main with
-the port constraints of the monitor's section (minimum delays, driving cell,
+wire parasitics, ideal clocks); the figures are from runs on main of each
+block's present RTL with the port constraints of the monitor's section (minimum delays, driving cell,
 load). `make pnr` has not been run on the companion blocks, so their hold
 slack, at the ports or elsewhere, has not been measured.
 
@@ -295,6 +302,23 @@ No test run fails on main today.
   its new line; m26's drawn statement (the monitor-reset load of the mode
   resolution) now loads UNKNOWN, so its row keeps that statement with a wrong
   reset resolution as the fault.
+- Monitor report order after a stall: kept slots go by column command. Within
+  one direction that is the order their windows finish; a later column
+  command of the other direction with a shorter latency can finish first, and
+  if both were kept by a stall they are published in command order (as the
+  specification's "Report" states). No test drives that case.
+- The report proof shows that a slot taken without a bypass is the oldest of
+  its pool (kept slots first) but, with the age matrix left free, not that
+  one is taken whenever a slot could load; that, and the one-hot release the
+  pending-queue proof assumes, are checked in simulation only (the report
+  checker's `a_oldest_first`, `a_release_is_load`, `a_release_onehot`).
+- Stall tests' limits: `stalled_consumer` checks that each report comes in
+  command order and never early, not how late it may be; `reset_without_mode_pins`
+  keeps the consumer ready throughout. In `stall_order` the cover point for a
+  kept slot loaded ahead of a transaction finishing now is counted from the
+  bench's stimulus view, not from the outputs. The report unit bench's random
+  part also draws command abandons with reason DATA_INCOMPLETE, which the queue
+  never produces; the specification counts them as kept, as the design does.
 - The report latency printed by every monitor top-level run is measured on
   complete reports only; the 2-cycle report of a missed beat is checked by
   `missed_beat_stream` and, in every run, by the scoreboard's cycle-by-cycle
@@ -308,8 +332,9 @@ No test run fails on main today.
   first pin word directly; a new bench that mixes the two can hit this.
 - `ddr_frame_addr_seq`: two enabled streams may not overlap whatever their
   directions (the architecture's rule), so one configuration cannot check both
-  the writing and the reading of the same frame buffer; the system case uses
-  two buffers. Its first-error stamps are the tapped `issue_ts`/`end_ts` (the
+  the writing and the reading of the same frame buffer; `frames_and_lost`
+  uses two buffers, and `stalled_consumer` judges the reading of the buffer it
+  wrote under a second configuration applied between the two walks. Its first-error stamps are the tapped `issue_ts`/`end_ts` (the
   producer's time base), 0 for CONFIG.
 - `ddr_refresh_auditor`: a violation shorter than one interval of timer-phase
   uncertainty is not provable and not reported; every apply restarts the timer
