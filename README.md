@@ -59,8 +59,8 @@ Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys
 default. The test command is `make test`. CI runs `bash .ci/run`, which checks
 the tools and runs `make lint`, `make test`, `make elab`, `make formal`,
 `make coverage` and `make mutants` from a clean `build/`; on a clean clone
-with an empty `HOME` it passed in 16 minutes on 8 cores on an otherwise
-idle machine (250 runs of `make test`, all passed). Each build keeps only its
+with an empty `HOME` it passed in 27 minutes on 8 cores on an otherwise
+idle machine (258 runs of `make test`, all passed). Each build keeps only its
 executable; `build/` peaked at about 1 GB in an earlier full run (not
 measured in the latest).
 
