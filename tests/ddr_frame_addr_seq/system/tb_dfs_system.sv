@@ -304,6 +304,31 @@ module tb_dfs_system;
     end
   endfunction
 
+  // The monitor raised no error class: every error counter but the unjudged
+  // strobes (which a case states itself), the sticky flags and the capture.
+  function automatic void expect_monitor_quiet();
+    expect_eq("monitor illegal_cmd_count", longint'(illegal_cmd_count), 0);
+    expect_eq("monitor orphan_data_count", longint'(orphan_data_count), 0);
+    expect_eq("monitor overflow_count", longint'(overflow_count), 0);
+    expect_eq("monitor data_incomplete_count", longint'(data_incomplete_count), 0);
+    expect_eq("monitor divergence_count", longint'(divergence_count), 0);
+    expect_eq("monitor sticky flags", longint'(mon_sticky), 0);
+    expect_eq("monitor first error", longint'(first_err_valid), 0);
+  endfunction
+
+  // The sequence checker raised no class on any stream.
+  function automatic void expect_sequence_quiet(dfs_outs_t o);
+    expect_eq("JUMP", longint'(o.class_count[TB_C_JUMP]), 0);
+    expect_eq("SHORT_FRAME", longint'(o.class_count[TB_C_SHORT]), 0);
+    expect_eq("LOST", longint'(o.class_count[TB_C_LOST]), 0);
+    expect_eq("BURST", longint'(o.class_count[TB_C_BURST]), 0);
+    expect_eq("UNPLACED", longint'(o.class_count[TB_C_UNPLACED]), 0);
+    expect_eq("CONFIG", longint'(o.class_count[TB_C_CONFIG]), 0);
+    expect_eq("sticky flags", longint'(o.err_sticky), 0);
+    expect_eq("first error", longint'(o.first_err_valid), 0);
+    expect_eq("stream error flags", longint'(o.stream_err), 0);
+  endfunction
+
   // The linear beat address of bank, row and column, row-bank-column map.
   function automatic longint linear(int bank, longint row, longint col);
     return (row * TB_BANKS + longint'(bank)) * (longint'(1) << TB_COL_W) + col;
@@ -665,28 +690,14 @@ module tb_dfs_system;
     o = sb.outs_at[dut_if.cycle_no-1];
     expect_eq("monitor completed_count", longint'(completed_count), n_cmds);
     expect_eq("monitor abandoned_count", longint'(abandoned_count), 0);
-    expect_eq("monitor illegal_cmd_count", longint'(illegal_cmd_count), 0);
-    expect_eq("monitor orphan_data_count", longint'(orphan_data_count), 0);
-    expect_eq("monitor overflow_count", longint'(overflow_count), 0);
-    expect_eq("monitor data_incomplete_count", longint'(data_incomplete_count), 0);
-    expect_eq("monitor divergence_count", longint'(divergence_count), 0);
+    expect_monitor_quiet();
     expect_eq("monitor unjudged_strobe_count", longint'(unjudged_strobe_count), 0);
-    expect_eq("monitor sticky flags", longint'(mon_sticky), 0);
-    expect_eq("monitor first error", longint'(first_err_valid), 0);
     expect_eq("monitor mode resolution CONFIG", longint'(mode_res), longint'(MON_RES_CONFIG));
     // From the sequence checker's specification: both walks in raster order,
     // every frame counted, nothing raised.
     expect_eq("transfers tapped", longint'(o.txn_count), n_cmds);
     expect_eq("transfers claimed", longint'(o.claimed_count), n_cmds);
-    expect_eq("JUMP", longint'(o.class_count[TB_C_JUMP]), 0);
-    expect_eq("SHORT_FRAME", longint'(o.class_count[TB_C_SHORT]), 0);
-    expect_eq("LOST", longint'(o.class_count[TB_C_LOST]), 0);
-    expect_eq("BURST", longint'(o.class_count[TB_C_BURST]), 0);
-    expect_eq("UNPLACED", longint'(o.class_count[TB_C_UNPLACED]), 0);
-    expect_eq("CONFIG", longint'(o.class_count[TB_C_CONFIG]), 0);
-    expect_eq("sticky flags", longint'(o.err_sticky), 0);
-    expect_eq("first error", longint'(o.first_err_valid), 0);
-    expect_eq("stream error flags", longint'(o.stream_err), 0);
+    expect_sequence_quiet(o);
     expect_eq("read frames", longint'(o.stream_frames[TB_CNT_W+:TB_CNT_W]), FRAMES);
     expect_eq("read position back at the base", longint'(o.stream_expect[TB_ADDR_W+:TB_ADDR_W]),
               base);
@@ -802,14 +813,8 @@ module tb_dfs_system;
     expect_eq("next-row reports taken after the reset", n_after, n_post_cmds);
     expect_eq("monitor completed_count since its reset", longint'(completed_count), 0);
     expect_eq("monitor abandoned_count since its reset", longint'(abandoned_count), n_post_cmds);
-    expect_eq("monitor illegal_cmd_count", longint'(illegal_cmd_count), 0);
-    expect_eq("monitor orphan_data_count", longint'(orphan_data_count), 0);
-    expect_eq("monitor overflow_count", longint'(overflow_count), 0);
-    expect_eq("monitor data_incomplete_count", longint'(data_incomplete_count), 0);
-    expect_eq("monitor divergence_count", longint'(divergence_count), 0);
+    expect_monitor_quiet();
     expect_eq("monitor unjudged_strobe_count", longint'(unjudged_strobe_count), n_unjudged);
-    expect_eq("monitor sticky flags", longint'(mon_sticky), 0);
-    expect_eq("monitor first error", longint'(first_err_valid), 0);
     expect_eq("monitor mode UNKNOWN after its reset", longint'(mode_res),
               longint'(MON_RES_UNKNOWN));
     // From the sequence checker's specification: the first row's walk in
@@ -818,15 +823,7 @@ module tb_dfs_system;
     o = sb.outs_at[dut_if.cycle_no-1];
     expect_eq("transfers tapped", longint'(o.txn_count), n_pre + n_post_cmds);
     expect_eq("transfers claimed", longint'(o.claimed_count), n_pre + n_post_cmds);
-    expect_eq("LOST", longint'(o.class_count[TB_C_LOST]), 0);
-    expect_eq("JUMP", longint'(o.class_count[TB_C_JUMP]), 0);
-    expect_eq("SHORT_FRAME", longint'(o.class_count[TB_C_SHORT]), 0);
-    expect_eq("BURST", longint'(o.class_count[TB_C_BURST]), 0);
-    expect_eq("UNPLACED", longint'(o.class_count[TB_C_UNPLACED]), 0);
-    expect_eq("CONFIG", longint'(o.class_count[TB_C_CONFIG]), 0);
-    expect_eq("sticky flags", longint'(o.err_sticky), 0);
-    expect_eq("first error", longint'(o.first_err_valid), 0);
-    expect_eq("stream error flags", longint'(o.stream_err), 0);
+    expect_sequence_quiet(o);
     expect_eq("first-row stream known", longint'(o.stream_known[0]), 1);
     expect_eq("first-row frames", longint'(o.stream_frames[0+:TB_CNT_W]), n_pre / BURSTS_PER_FRAME);
     expect_eq("first-row position", longint'(o.stream_expect[0+:TB_ADDR_W]),
